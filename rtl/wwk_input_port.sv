@@ -7,34 +7,681 @@ module wwk_input_port #(
     parameter type           alloc_req_t  = wwk_pkg::alloc_req_t,
     parameter type           alloc_rsp_t  = wwk_pkg::alloc_rsp_t
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
     // RECEIVE
-    input  wwk_pkg::char_t                    rx_char_i,
-    input  logic                              rx_valid_i,
-    output logic                              rx_ready_o,
-    input  logic                              link_up_i,
-    input  logic                              link_err_i,
+    input  wwk_pkg::char_t                              rx_char_i,
+    input  logic                                        rx_valid_i,
+    output logic                                        rx_ready_o,
+    input  logic                                        link_up_i,
+    input  logic                                        link_err_i,
     // CONTROL
-    input  wwk_pkg::port_mask_t               port_enable_i,
-    input  logic                              tick_i,
-    input  logic [wwk_pkg::TimeoutW-1:0]      timeout_limit_i,
+    input  wwk_pkg::port_mask_t                         port_enable_i,
+    input  logic                                        tick_i,
+    input  logic                [wwk_pkg::TimeoutW-1:0] timeout_limit_i,
     // ROUTING TABLE
-    output lookup_req_t                       lookup_req_o,
-    input  logic                              lookup_gnt_i,
-    input  lookup_rsp_t                       lookup_rsp_i,
+    output lookup_req_t                                 lookup_req_o,
+    input  logic                                        lookup_gnt_i,
+    input  lookup_rsp_t                                 lookup_rsp_i,
     // ALLOCATOR
-    output alloc_req_t                        alloc_req_o,
-    input  alloc_rsp_t                        alloc_rsp_i,
+    output alloc_req_t                                  alloc_req_o,
+    input  alloc_rsp_t                                  alloc_rsp_i,
     // CROSSBAR
-    output wwk_pkg::char_t                    fwd_char_o,
-    output logic                              fwd_valid_o,
-    output logic                              abandon_o,
-    input  wwk_pkg::port_mask_t               out_room_i,
+    output wwk_pkg::char_t                              fwd_char_o,
+    output logic                                        fwd_valid_o,
+    output logic                                        abandon_o,
+    input  wwk_pkg::port_mask_t                         out_room_i,
     // STATUS
-    output logic                              timeout_o,
-    output logic                              invalid_addr_o,
-    output logic [2:0]                        tmr_err_o
+    output logic                                        timeout_o,
+    output logic                                        invalid_addr_o,
+    output logic                [                  2:0] tmr_err_o
 );
+
+  import wwk_pkg::*;
+
+  localparam int unsigned Depth = Cfg.InBufDepth;
+  localparam int unsigned IndexW = $clog2(Depth);
+  localparam int unsigned PtrW = IndexW + 1;  // extra wrap bit tells full from empty
+
+  // Replies leaving input 0 must never loop back into the command parser.
+  localparam port_mask_t SelfMask = (PortIndex == 0) ? port_mask_t'(1) : '0;
+
+  typedef logic [PtrW-1:0] ptr_t;
+  typedef logic [IndexW-1:0] index_t;
+  typedef logic [TimeoutW-1:0] ticks_t;
+  typedef logic [7:0] header_t;
+
+  // Receive side
+  typedef enum logic [1:0] {
+    RxHeader,  // next character is a header
+    RxBody,    // stored packet
+    RxDrop,    // packet refused at entry, swallow through its end marker
+    RxSpill    // link lost mid-packet, EEP waits for room
+  } rx_state_e;
+
+  // Held header, encoded so that lookup valid needs two bits and in flight one
+  typedef enum logic [2:0] {
+    ReqIdle          = 3'b000,
+    ReqLoad          = 3'b001,  // path retry, load again from the held header
+    ReqWait          = 3'b010,  // slot loaded, waiting for the grant
+    ReqDiscard       = 3'b011,  // refused, waiting for the forward side
+    ReqFlight        = 3'b100,
+    ReqFlightExpired = 3'b101,
+    ReqLookup        = 3'b110,
+    ReqLookupExpired = 3'b111
+  } req_state_e;
+
+  typedef enum logic [1:0] {
+    FwdFree,  // previous packet done, request armed
+    FwdSend,  // owns target_q
+    FwdDrop   // pops through the end marker without writing
+  } fwd_state_e;
+
+  // CONTROL STATE
+  rx_state_e                   rx_state_q;
+  rx_state_e                   rx_state_d;
+  logic                        rx_ready_q;
+  logic                        rx_ready_d;
+  ptr_t                        wr_ptr_q;
+  ptr_t                        wr_ptr_d;
+  ptr_t                        rd_ptr_q;
+  ptr_t                        rd_ptr_d;
+  logic       [Depth-1:0]      flag_q;
+  logic       [Depth-1:0]      flag_d;
+  req_state_e                  req_state_q;
+  req_state_e                  req_state_d;
+  header_t                     held_header_q;
+  header_t                     held_header_d;
+  logic                        strip_q;  // logical header still queued and to be deleted
+  logic                        strip_d;
+  fwd_state_e                  fwd_state_q;
+  fwd_state_e                  fwd_state_d;
+  port_idx_t                   target_q;
+  port_idx_t                   target_d;
+  ticks_t                      idle_ticks_q;
+  ticks_t                      idle_ticks_d;
+
+  logic       [Depth-1:0][7:0] entry_data;  // character data, not reset
+
+  // RECEIVE DECODE
+  logic                        rx_accept;
+  logic                        link_lost;
+  logic                        own_enabled;
+  logic                        rx_is_path;
+  logic                        rx_is_logical;
+  logic                        rx_is_invalid;
+  logic                        header_accept;
+  logic                        path_start;
+  logic                        lookup_start;
+  logic                        rx_refused;
+  header_t                     path_byte;
+  port_mask_t                  allowed;
+  port_mask_t                  path_mask;
+  logic                        path_ok;
+
+  assign rx_accept = rx_valid_i && rx_ready_q;
+  assign link_lost = link_err_i || !link_up_i;
+  assign own_enabled = port_enable_i[PortIndex];
+  assign allowed = port_enable_i & ~SelfMask;
+
+  assign rx_is_path = !rx_char_i.flag && rx_char_i.data <= HdrPathLast;
+  assign rx_is_logical = !rx_char_i.flag && rx_char_i.data >= HdrLogicalFirst
+      && rx_char_i.data <= HdrLogicalLast;
+  assign rx_is_invalid = !rx_char_i.flag && !rx_is_path && !rx_is_logical;
+
+  // The held header is decoded again when the allocator asks for a retry.
+  assign path_byte = (req_state_q == ReqLoad) ? held_header_q : rx_char_i.data;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      path_mask[port] = (path_byte == 8'(port)) && allowed[port];
+    end
+  end
+
+  assign path_ok = |path_mask;
+
+  // Empty packets and packets of a disabled port leave no trace.
+  assign header_accept = rx_accept && rx_state_q == RxHeader && !rx_char_i.flag && own_enabled;
+  assign path_start = header_accept && rx_is_path && path_ok;
+  assign lookup_start = header_accept && rx_is_logical;
+  assign rx_refused = header_accept && (rx_is_invalid || (rx_is_path && !path_ok));
+
+  // BUFFER
+  logic   buf_empty;
+  logic   buf_full;
+  logic   buf_full_d;
+  ptr_t   fill;
+  logic   buf_write;
+  char_t  write_char;
+  index_t wr_index;
+  index_t rd_index;
+  char_t  head_char;
+  logic   pop;
+
+  assign wr_index = wr_ptr_q[IndexW-1:0];
+  assign rd_index = rd_ptr_q[IndexW-1:0];
+  assign fill = wr_ptr_q - rd_ptr_q;
+  assign buf_empty = wr_ptr_q == rd_ptr_q;
+  assign buf_full = fill == ptr_t'(Depth);
+
+  assign buf_write = (rx_accept && (rx_state_q == RxBody || (rx_state_q == RxHeader
+      && rx_is_logical && own_enabled))) || (rx_state_q == RxSpill && !buf_full);
+
+  always_comb begin
+    if (rx_state_q == RxSpill) begin
+      write_char = CharEep;
+    end else if (rx_char_i.flag) begin
+      write_char = '{flag: 1'b1, data: {7'b0, rx_char_i.data[0]}};
+    end else begin
+      write_char = rx_char_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (buf_write) begin
+      entry_data[wr_index] <= write_char.data;
+    end
+  end
+
+  always_comb begin
+    flag_d = flag_q;
+    if (buf_write) begin
+      flag_d[wr_index] = write_char.flag;
+    end
+  end
+
+  assign head_char  = '{flag: flag_q[rd_index], data: entry_data[rd_index]};
+  assign wr_ptr_d   = wr_ptr_q + ptr_t'(buf_write);
+  assign rd_ptr_d   = rd_ptr_q + ptr_t'(pop);
+
+  // Pop enters last to keep the room path short.
+  assign buf_full_d = !pop && (buf_full || (fill == ptr_t'(Depth - 1) && buf_write));
+
+  // RECEIVE STATE
+  always_comb begin
+    rx_state_d = rx_state_q;
+    case (rx_state_q)
+      RxHeader: begin
+        if (rx_accept && !rx_char_i.flag) begin
+          rx_state_d = (!own_enabled || rx_refused) ? RxDrop : RxBody;
+        end
+      end
+      RxBody, RxDrop: begin
+        if (rx_accept && rx_char_i.flag) begin
+          rx_state_d = RxHeader;
+        end
+      end
+      RxSpill: begin
+        if (!buf_full) begin
+          rx_state_d = RxHeader;
+        end
+      end
+      default: rx_state_d = RxHeader;
+    endcase
+
+    // Link loss acts after the character taken in the same cycle.
+    if (link_lost && rx_state_d == RxBody) begin
+      rx_state_d = RxSpill;
+    end else if (link_lost && rx_state_d == RxDrop) begin
+      rx_state_d = RxHeader;
+    end
+  end
+
+  // One header held at a time
+  assign rx_ready_d = !buf_full_d && rx_state_d != RxSpill
+      && !(rx_state_d == RxHeader && req_state_d != ReqIdle);
+
+  // TIMEOUT
+  logic fwd_free;
+  logic fwd_send;
+  logic fwd_drop;
+  logic active;
+  logic progress;
+  logic expire;
+  logic expire_held;
+
+  assign fwd_free = fwd_state_q == FwdFree;
+  assign fwd_send = fwd_state_q == FwdSend;
+  assign fwd_drop = fwd_state_q == FwdDrop;
+
+  // A header whose expiry is already noted no longer counts.
+  assign active = fwd_send || (fwd_free && (req_state_q == ReqLookup || req_state_q == ReqFlight
+      || req_state_q == ReqLoad || req_state_q == ReqWait));
+  assign progress = rx_accept || fwd_valid_o;
+
+  // Expiry is taken from registers only, and a pop in the same cycle gives way to it.
+  assign expire = active && timeout_limit_i != '0 && idle_ticks_q >= timeout_limit_i;
+  assign expire_held = expire && fwd_free;
+
+  always_comb begin
+    if (!active || progress || expire) begin
+      idle_ticks_d = '0;
+    end else if (tick_i && idle_ticks_q != '1) begin
+      idle_ticks_d = idle_ticks_q + ticks_t'(1);
+    end else begin
+      idle_ticks_d = idle_ticks_q;
+    end
+  end
+
+  assign timeout_o = expire;
+
+  // LOOKUP RESPONSE
+  logic       rsp_hit;
+  port_mask_t lookup_mask;
+  logic       lookup_ok;
+  logic       held_logical;
+
+  assign rsp_hit = lookup_rsp_i.valid && lookup_rsp_i.port == port_idx_t'(PortIndex);
+  assign lookup_mask = lookup_rsp_i.entry.mask & allowed;
+  assign lookup_ok = !lookup_rsp_i.uncorrectable && lookup_mask != '0;
+  assign held_logical = held_header_q >= HdrLogicalFirst;
+
+  // FORWARD
+  logic      grant_accept;
+  logic      take_discard;
+  logic      strip_pop;
+  logic      send_now;
+  port_idx_t room_port;
+  logic      room;
+
+  assign grant_accept = alloc_rsp_i.grant && fwd_free && req_state_q == ReqWait && !expire;
+  assign take_discard = fwd_free && (req_state_q == ReqDiscard
+      || (expire && (req_state_q == ReqWait || req_state_q == ReqLoad)));
+
+  // While free, the head is the first stored character of the held packet.
+  assign strip_pop = fwd_free && req_state_q == ReqWait && strip_q && !buf_empty;
+
+  // In the grant cycle the granted port is used before target_q holds it.
+  assign room_port = fwd_free ? alloc_rsp_i.port : target_q;
+  assign room = room_port < port_idx_t'(NumPorts) && out_room_i[room_port];
+
+  assign send_now = (grant_accept && !strip_q) || (fwd_send && !expire);
+  assign fwd_valid_o = send_now && !buf_empty && room;
+  assign fwd_char_o = head_char;
+  assign pop = fwd_valid_o || strip_pop || (fwd_drop && !buf_empty);
+
+  // A grant that is not taken is handed straight back, so no output stays owned.
+  assign abandon_o = (alloc_rsp_i.grant && !grant_accept) || (fwd_send && expire);
+
+  always_comb begin
+    fwd_state_d = fwd_state_q;
+    target_d = target_q;
+    case (fwd_state_q)
+      FwdFree: begin
+        if (grant_accept) begin
+          target_d = alloc_rsp_i.port;
+          fwd_state_d = (fwd_valid_o && head_char.flag) ? FwdFree : FwdSend;
+        end else if (take_discard) begin
+          fwd_state_d = FwdDrop;
+        end
+      end
+      FwdSend: begin
+        if (abandon_o) begin
+          fwd_state_d = FwdDrop;
+        end else if (fwd_valid_o && head_char.flag) begin
+          fwd_state_d = FwdFree;
+        end
+      end
+      FwdDrop: begin
+        if (pop && head_char.flag) begin
+          fwd_state_d = FwdFree;
+        end
+      end
+      default: fwd_state_d = FwdFree;
+    endcase
+  end
+
+  // REQUEST STATE
+  logic load;
+  logic refused;
+
+  always_comb begin
+    req_state_d = req_state_q;
+    load = 1'b0;
+    refused = rx_refused;
+    case (req_state_q)
+      ReqIdle: begin
+        if (path_start) begin
+          load = 1'b1;
+          req_state_d = ReqWait;
+        end else if (lookup_start) begin
+          req_state_d = ReqLookup;
+        end
+      end
+      ReqLookup: begin
+        if (lookup_gnt_i) begin
+          req_state_d = expire_held ? ReqFlightExpired : ReqFlight;
+        end else if (expire_held) begin
+          req_state_d = ReqLookupExpired;
+        end
+      end
+      ReqLookupExpired: begin
+        if (lookup_gnt_i) begin
+          req_state_d = ReqFlightExpired;
+        end
+      end
+      ReqFlight: begin
+        if (rsp_hit) begin
+          if (expire_held || !lookup_ok) begin
+            refused = !expire_held && !lookup_rsp_i.uncorrectable;
+            req_state_d = ReqDiscard;
+          end else begin
+            load = 1'b1;
+            req_state_d = ReqWait;
+          end
+        end else if (expire_held) begin
+          req_state_d = ReqFlightExpired;
+        end
+      end
+      ReqFlightExpired: begin
+        if (rsp_hit) begin
+          req_state_d = ReqDiscard;
+        end
+      end
+      ReqLoad: begin
+        if (expire_held) begin
+          req_state_d = ReqIdle;
+        end else if (path_ok) begin
+          load = 1'b1;
+          req_state_d = ReqWait;
+        end else begin
+          refused = 1'b1;
+          req_state_d = ReqDiscard;
+        end
+      end
+      ReqWait: begin
+        if (grant_accept || expire_held) begin
+          req_state_d = ReqIdle;
+        end else if (alloc_rsp_i.invalid) begin
+          refused = 1'b1;
+          req_state_d = ReqDiscard;
+        end else if (alloc_rsp_i.retry) begin
+          req_state_d = held_logical ? ReqLookup : ReqLoad;
+        end
+      end
+      ReqDiscard: begin
+        if (fwd_free) begin
+          req_state_d = ReqIdle;
+        end
+      end
+      default: req_state_d = ReqIdle;
+    endcase
+  end
+
+  assign invalid_addr_o = refused;
+
+  // HELD HEADER
+  always_comb begin
+    held_header_d = held_header_q;
+    strip_d = strip_q;
+    if (req_state_q == ReqFlight && rsp_hit) begin
+      // A retry lookup can cancel the deletion but never start one, because the
+      // header may already be gone.
+      strip_d = strip_q && lookup_rsp_i.entry.delete_hdr;
+    end
+    if (strip_pop || req_state_d == ReqIdle) begin
+      strip_d = 1'b0;
+    end
+    if (header_accept && req_state_q == ReqIdle) begin
+      held_header_d = rx_char_i.data;
+      strip_d = rx_is_logical;
+    end
+  end
+
+  // ALLOCATOR REQUEST
+  always_comb begin
+    alloc_req_o = '0;
+    alloc_req_o.load = load;
+    alloc_req_o.mask = (req_state_q == ReqFlight) ? lookup_mask : path_mask;
+    alloc_req_o.high_prio = req_state_q == ReqFlight && lookup_rsp_i.entry.high_prio;
+    alloc_req_o.arm = fwd_free;
+    alloc_req_o.withdraw = expire_held && req_state_q == ReqWait && !alloc_rsp_i.grant
+        && !alloc_rsp_i.invalid && !alloc_rsp_i.retry;
+  end
+
+  // LOOKUP REQUEST
+  always_comb begin
+    lookup_req_o = '0;
+    lookup_req_o.valid = req_state_q == ReqLookup || req_state_q == ReqLookupExpired;
+    lookup_req_o.header = held_header_q;
+  end
+
+  // PROTECTED REGISTERS
+  typedef struct packed {
+    rx_state_e        rx_state;
+    logic             rx_ready;
+    ptr_t             wr_ptr;
+    logic [Depth-1:0] flag;         // an upset end marker would misroute every later packet
+    req_state_e       req_state;
+    header_t          held_header;
+    logic             strip;
+    fwd_state_e       fwd_state;
+    ptr_t             rd_ptr;
+    port_idx_t        target;
+    ticks_t           idle_ticks;
+  } ctrl_regs_t;
+
+  localparam ctrl_regs_t CtrlReset = '{
+      rx_state: RxHeader,
+      req_state: ReqIdle,
+      fwd_state: FwdFree,
+      default: '0
+  };
+
+  ctrl_regs_t                          ctrl_d;
+  logic       [$bits(ctrl_regs_t)-1:0] ctrl_bits;
+  ctrl_regs_t                          ctrl_q;
+
+  assign ctrl_d = '{
+          rx_state: rx_state_d,
+          rx_ready: rx_ready_d,
+          wr_ptr: wr_ptr_d,
+          flag: flag_d,
+          req_state: req_state_d,
+          held_header: held_header_d,
+          strip: strip_d,
+          fwd_state: fwd_state_d,
+          rd_ptr: rd_ptr_d,
+          target: target_d,
+          idle_ticks: idle_ticks_d
+      };
+
+  wwk_tmr_reg #(
+      .Width     ($bits(ctrl_regs_t)),
+      .TmrEnable (Cfg.TmrEnable),
+      .ResetValue(CtrlReset)
+  ) u_ctrl_regs (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (ctrl_d),
+      .q_o   (ctrl_bits),
+      .err_o (tmr_err_o)
+  );
+
+  assign ctrl_q = ctrl_regs_t'(ctrl_bits);
+  assign rx_state_q = ctrl_q.rx_state;
+  assign rx_ready_q = ctrl_q.rx_ready;
+  assign wr_ptr_q = ctrl_q.wr_ptr;
+  assign flag_q = ctrl_q.flag;
+  assign req_state_q = ctrl_q.req_state;
+  assign held_header_q = ctrl_q.held_header;
+  assign strip_q = ctrl_q.strip;
+  assign fwd_state_q = ctrl_q.fwd_state;
+  assign rd_ptr_q = ctrl_q.rd_ptr;
+  assign target_q = ctrl_q.target;
+  assign idle_ticks_q = ctrl_q.idle_ticks;
+
+  assign rx_ready_o = rx_ready_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  initial begin
+    assert (Depth >= 2 && (Depth & (Depth - 1)) == 0)
+    else $fatal(1, "input buffer depth %0d is not a power of two", Depth);
+    assert (PortIndex < NumPorts)
+    else $fatal(1, "port index %0d out of range", PortIndex);
+  end
+
+  // Slot and lookup shadows
+  logic slot_busy_q;
+  logic lookup_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_busy_q   <= 1'b0;
+      lookup_busy_q <= 1'b0;
+    end else begin
+      if (alloc_req_o.load) begin
+        slot_busy_q <= 1'b1;
+      end else if (alloc_rsp_i.grant || alloc_rsp_i.invalid || alloc_rsp_i.retry
+          || alloc_req_o.withdraw) begin
+        slot_busy_q <= 1'b0;
+      end
+      if (lookup_req_o.valid && lookup_gnt_i) begin
+        lookup_busy_q <= 1'b1;
+      end else if (rsp_hit) begin
+        lookup_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  // Buffer
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_write |-> !buf_full)
+  else $error("input %0d buffer overflow", PortIndex);
+
+  a_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> !buf_empty)
+  else $error("input %0d buffer underflow", PortIndex);
+
+  a_fill_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill <= ptr_t'(Depth))
+  else $error("input %0d buffer fill out of range", PortIndex);
+
+  // Receive handshake
+  // Checked one edge late because a reset held from time zero has no falling edge.
+  a_ready_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |=> !rx_ready_o)
+  else $error("input %0d ready during reset", PortIndex);
+
+  a_ready_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_ready_o |-> !buf_full)
+  else $error("input %0d ready with a full buffer", PortIndex);
+
+  a_write_needs_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      buf_write && rx_state_q != RxSpill |-> rx_ready_o)
+  else $error("input %0d stored a character while not ready", PortIndex);
+
+  a_spill_no_accept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_state_q == RxSpill |-> !rx_ready_o)
+  else $error("input %0d ready while an EEP is pending", PortIndex);
+
+  a_one_held_header :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rx_ready_o && rx_state_q == RxHeader |-> req_state_q == ReqIdle)
+  else $error("input %0d ready for a header while one is held", PortIndex);
+
+  a_spill_on_loss :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rx_state_q == RxBody && link_lost && !(rx_accept && rx_char_i.flag)
+      |=> rx_state_q == RxSpill)
+  else $error("input %0d lost its link mid-packet without an EEP", PortIndex);
+
+  // Forwarding
+  a_free_means_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fwd_state_q == FwdFree && req_state_q == ReqIdle |-> buf_empty)
+  else $error("input %0d holds characters of no packet", PortIndex);
+
+  a_fwd_owns_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fwd_valid_o |-> (fwd_state_q == FwdSend && out_room_i[target_q])
+      || (alloc_rsp_i.grant && out_room_i[alloc_rsp_i.port]))
+  else $error("input %0d wrote an output it does not own or that has no room", PortIndex);
+
+  a_fwd_or_abandon :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({fwd_valid_o, abandon_o}))
+  else $error("input %0d wrote and abandoned in one cycle", PortIndex);
+
+  a_abandon_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abandon_o |-> alloc_rsp_i.grant || fwd_state_q == FwdSend)
+  else $error("input %0d abandoned an output it does not hold", PortIndex);
+
+  a_one_target :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_rsp_i.grant && fwd_state_q != FwdFree |-> abandon_o)
+  else $error("input %0d kept a second output", PortIndex);
+
+  a_target_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fwd_state_q == FwdSend |=> fwd_state_q != FwdSend || $stable(
+      target_q
+  ))
+  else $error("input %0d changed target while sending", PortIndex);
+
+  a_grant_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_rsp_i.grant |-> slot_busy_q || $past(
+      alloc_req_o.withdraw
+  ))
+  else $error("input %0d granted without a request", PortIndex);
+
+  a_withdraw_then_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_req_o.withdraw ##1 alloc_rsp_i.grant |-> abandon_o)
+  else $error("input %0d kept a grant it had withdrawn", PortIndex);
+
+  // Allocator request
+  a_load_into_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_req_o.load |-> !slot_busy_q)
+  else $error("input %0d loaded a busy slot", PortIndex);
+
+  a_load_mask :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_req_o.load |-> alloc_req_o.mask != '0 && (alloc_req_o.mask & ~allowed) == '0)
+  else $error("input %0d loaded an empty or disabled mask", PortIndex);
+
+  a_no_load_withdraw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {alloc_req_o.load, alloc_req_o.withdraw}
+  ))
+  else $error("input %0d loaded and withdrew in one cycle", PortIndex);
+
+  a_arm_until_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_req_o.arm && slot_busy_q && !alloc_rsp_i.grant && !alloc_rsp_i.invalid
+      && !alloc_rsp_i.retry && !alloc_req_o.withdraw |=> alloc_req_o.arm)
+  else $error("input %0d dropped arm before its grant", PortIndex);
+
+  // Lookup
+  a_no_withdraw_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_req_o.withdraw |-> !lookup_busy_q && !lookup_req_o.valid)
+  else $error("input %0d withdrew during a lookup", PortIndex);
+
+  a_no_lookup_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_req_o.valid |-> !lookup_busy_q)
+  else $error("input %0d started a lookup during another", PortIndex);
+
+  a_lookup_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lookup_req_o.valid && !lookup_gnt_i |=> lookup_req_o.valid && $stable(
+      lookup_req_o.header
+  ))
+  else $error("input %0d dropped a lookup before its grant", PortIndex);
+
+  a_lookup_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lookup_req_o.valid && lookup_gnt_i |=> !lookup_req_o.valid)
+  else $error("input %0d held a granted lookup", PortIndex);
+
+  a_lookup_header :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lookup_req_o.valid |-> lookup_req_o.header >= HdrLogicalFirst
+      && lookup_req_o.header <= HdrLogicalLast)
+  else $error("input %0d looked up a non-logical header", PortIndex);
+`endif
 
 endmodule
