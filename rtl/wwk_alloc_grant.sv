@@ -1,0 +1,143 @@
+// Allocator grant stage: port choice within the selected candidates, and output ownership.
+module wwk_alloc_grant #(
+    parameter  wwk_pkg::cfg_t Cfg      = wwk_pkg::DefaultCfg,
+    localparam int unsigned   NumPorts = Cfg.NumPorts,
+    localparam int unsigned   PortW    = $clog2(NumPorts)
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    // SELECT STAGE
+    input  logic                           select_valid_i,
+    input  logic [   PortW-1:0]            select_input_i,
+    input  logic [NumPorts-1:0]            select_candidates_i,
+    input  logic [NumPorts-1:0]            slot_valid_i,
+    // PORT STATE
+    input  logic [NumPorts-1:0]            link_up_i,
+    input  logic [NumPorts-1:0]            out_release_i,
+    input  logic [NumPorts-1:0]            out_close_i,
+    // GRANT
+    output logic                           grant_o,
+    output logic [   PortW-1:0]            grant_port_o,
+    output logic [NumPorts-1:0]            grant_onehot_o,
+    output logic [NumPorts-1:0]            free_o,
+    // OWNERSHIP
+    output logic [NumPorts-1:0]            out_owned_o,
+    output logic [NumPorts-1:0]            out_closing_o,
+    output logic [NumPorts-1:0][PortW-1:0] out_owner_o,
+    output logic [         2:0]            tmr_err_o
+);
+
+  localparam int unsigned IndexRange = 2 ** PortW;
+  localparam int unsigned OwnW = 2 * NumPorts + NumPorts * PortW;
+
+  logic [  NumPorts-1:0]            owned_q;
+  logic [  NumPorts-1:0]            owned_d;
+  logic [  NumPorts-1:0]            closing_q;
+  logic [  NumPorts-1:0]            closing_d;
+  logic [  NumPorts-1:0][PortW-1:0] owner_q;
+  logic [  NumPorts-1:0][PortW-1:0] owner_d;
+  logic [     PortW-1:0]            last_grant_q;
+  logic [  NumPorts-1:0]            available;
+  logic [IndexRange-1:0]            slot_valid_range;
+  logic                             slot_still_valid;
+  logic                             port_found;
+
+  // PORT CHOICE
+  // Only ports of the registered candidate vector are offered, never one that became free
+  // after the selection, because an older request may list it.
+  assign free_o    = ~owned_q & ~closing_q;
+  assign available = select_candidates_i & free_o & link_up_i;
+
+  always_comb begin
+    slot_valid_range = '0;
+    slot_valid_range[NumPorts-1:0] = slot_valid_i;
+  end
+
+  assign slot_still_valid = slot_valid_range[select_input_i];
+
+  wwk_alloc_rotate #(
+      .Width(NumPorts)
+  ) u_rotate (
+      .vector_i(available),
+      .last_i  (last_grant_q),
+      .onehot_o(grant_onehot_o),
+      .index_o (grant_port_o),
+      .found_o (port_found)
+  );
+
+  assign grant_o = select_valid_i & slot_still_valid & port_found;
+
+  // ROTATION POINTER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_grant_q <= '0;
+    end else if (grant_o) begin
+      last_grant_q <= grant_port_o;
+    end
+  end
+
+  // OWNERSHIP
+  always_comb begin
+    owned_d   = owned_q;
+    closing_d = closing_q;
+    owner_d   = owner_q;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      if (out_close_i[port] && owned_q[port]) begin
+        owned_d[port]   = 1'b0;
+        closing_d[port] = 1'b1;
+      end
+      if (out_release_i[port]) begin
+        owned_d[port]   = 1'b0;
+        closing_d[port] = 1'b0;
+      end
+      if (grant_o && grant_onehot_o[port]) begin
+        owned_d[port] = 1'b1;
+        owner_d[port] = select_input_i;
+      end
+    end
+  end
+
+  wwk_tmr_reg #(
+      .Width    (OwnW),
+      .TmrEnable(Cfg.TmrEnable)
+  ) u_ownership (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   ({owned_d, closing_d, owner_d}),
+      .q_o   ({owned_q, closing_q, owner_q}),
+      .err_o (tmr_err_o)
+  );
+
+  assign out_owned_o   = owned_q;
+  assign out_closing_o = closing_q;
+  assign out_owner_o   = owner_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  for (genvar port = 0; port < NumPorts; port++) begin : gen_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(owned_q[port] && closing_q[port]))
+    else $error("output %0d both owned and closing", port);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        out_close_i[port] |-> owned_q[port] && !out_release_i[port])
+    else $error("close of output %0d that is not owned", port);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        out_release_i[port] |-> owned_q[port] || closing_q[port])
+    else $error("release of output %0d that is free", port);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        grant_o && grant_onehot_o[port] |-> free_o[port] && link_up_i[port] &&
+        select_candidates_i[port])
+    else $error("grant of output %0d outside the free candidates", port);
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant_onehot_o))
+  else $error("port choice is not one-hot");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_o |-> grant_onehot_o == NumPorts'(1'b1) << grant_port_o)
+  else $error("port index and one-hot choice differ");
+`endif
+
+endmodule

@@ -1,0 +1,59 @@
+// First set bit after the last one served, wrapping around to bit 0.
+module wwk_alloc_rotate #(
+    parameter  int unsigned Width  = 17,
+    localparam int unsigned IndexW = (Width > 1) ? $clog2(Width) : 1
+) (
+    input  logic [ Width-1:0] vector_i,
+    input  logic [IndexW-1:0] last_i,
+    output logic [ Width-1:0] onehot_o,
+    output logic [IndexW-1:0] index_o,
+    output logic              found_o
+);
+
+  logic [Width-1:0] after_last;
+  logic [Width-1:0] upper_onehot;
+  logic [Width-1:0] wrap_onehot;
+  logic             upper_found;
+  logic             wrap_found;
+
+  // SEARCH WINDOW
+  // The pointer is not protected. A value past the top bit is read as 0.
+  always_comb begin
+    for (int unsigned position = 0; position < Width; position++) begin
+      if (32'(last_i) < Width) begin
+        after_last[position] = position > 32'(last_i);
+      end else begin
+        after_last[position] = position > 0;
+      end
+    end
+  end
+
+  // TWO SEARCHES
+  wwk_find_first #(
+      .Width(Width)
+  ) u_upper (
+      .vector_i(vector_i & after_last),
+      .onehot_o(upper_onehot),
+      .found_o (upper_found)
+  );
+
+  wwk_find_first #(
+      .Width(Width)
+  ) u_wrap (
+      .vector_i(vector_i),
+      .onehot_o(wrap_onehot),
+      .found_o (wrap_found)
+  );
+
+  assign onehot_o = upper_found ? upper_onehot : wrap_onehot;
+  assign found_o  = wrap_found;
+
+  // INDEX OF THE RESULT
+  always_comb begin
+    index_o = '0;
+    for (int unsigned position = 0; position < Width; position++) begin
+      index_o |= onehot_o[position] ? IndexW'(position) : '0;
+    end
+  end
+
+endmodule
