@@ -17,7 +17,6 @@ package wwk_pkg;
   localparam int unsigned TimecodeW = 8;
 
   // HEADER CLASSES
-  localparam logic [7:0] HdrConfig = 8'd0;
   localparam logic [7:0] HdrPathLast = 8'd16;
   localparam logic [7:0] HdrLogicalFirst = 8'd32;
   localparam logic [7:0] HdrLogicalLast = 8'd254;

@@ -1,0 +1,45 @@
+# Wewak-RTR router
+
+BUILD ?= build
+RTL_F := rtl/wwk_router.f
+TOP := wwk_router
+
+# Four shipped builds: default, TMR removed, time-codes removed, both removed
+BUILDS := default notmr notc notmr_notc
+DEFINES_default :=
+DEFINES_notmr := WWK_TMR_OFF
+DEFINES_notc := WWK_TIMECODE_OFF
+DEFINES_notmr_notc := WWK_TMR_OFF WWK_TIMECODE_OFF
+
+RTL_FILES := $(shell cat $(RTL_F))
+
+include tools/tools.mk
+-include dv/dv.mk
+
+.PHONY: all lint lint-verilator lint-slang elab ci clean
+
+all: lint elab test
+
+# LINT
+lint: lint-verilator lint-slang
+
+lint-verilator: $(addprefix $(BUILD)/lint/verilator-,$(BUILDS))
+lint-slang: $(addprefix $(BUILD)/lint/slang-,$(BUILDS))
+
+$(BUILD)/lint/verilator-%: $(RTL_FILES) rtl/lint.vlt
+	@mkdir -p $(dir $@)
+	verilator --lint-only -Wall --top-module $(TOP) $(addprefix -D,$(DEFINES_$*)) rtl/lint.vlt -f $(RTL_F)
+	@touch $@
+
+$(BUILD)/lint/slang-%: $(RTL_FILES)
+	@mkdir -p $(dir $@)
+	slang --top $(TOP) $(addprefix -D,$(DEFINES_$*)) -Wextra -Werror -f $(RTL_F)
+	@touch $@
+
+# ELABORATION
+elab: $(addprefix $(BUILD)/elab/,$(BUILDS))
+
+ci: lint elab test
+
+clean:
+	rm -rf $(BUILD)
