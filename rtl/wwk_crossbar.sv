@@ -41,48 +41,4 @@ module wwk_crossbar #(
     end
   end
 
-  // ASSERTIONS
-`ifndef SYNTHESIS
-  // The crossbar has no clock, so these are deferred immediate assertions. Each one is guarded
-  // by a known strobe to keep a four-state simulator quiet before reset.
-  for (genvar out = 0; out < NumPorts; out++) begin : gen_output_check
-    always_comb begin
-      if (out_owned_i[out] === 1'b1) begin
-        assert final (out_owner_i[out] < PortW'(NumPorts))
-        else $error("output %0d owned by input %0d, which does not exist", out, out_owner_i[out]);
-      end
-      if (out_valid_o[out] === 1'b1 || out_abandon_o[out] === 1'b1) begin
-        assert final (out_owned_i[out])
-        else $error("output %0d written while it has no owner", out);
-      end
-    end
-  end
-
-  for (genvar in = 0; in < NumPorts; in++) begin : gen_input_check
-    localparam logic [PortW-1:0] InputIndex = in[PortW-1:0];
-    logic [NumPorts-1:0] owned_by_input;
-
-    always_comb begin
-      for (int unsigned out = 0; out < NumPorts; out++) begin
-        owned_by_input[out] = out_owned_i[out] && (out_owner_i[out] == InputIndex);
-      end
-    end
-
-    always_comb begin
-      if (!$isunknown(owned_by_input)) begin
-        assert final ($onehot0(owned_by_input))
-        else $error("input %0d owns more than one output", in);
-      end
-      if (in_valid_i[in] === 1'b1) begin
-        assert final ($countones(owned_by_input) == 1)
-        else $error("input %0d forwards a character without owning an output", in);
-      end
-      if (in_abandon_i[in] === 1'b1) begin
-        assert final ($countones(owned_by_input) == 1 && in_valid_i[in] !== 1'b1)
-        else $error("input %0d abandons without owning an output, or while it writes", in);
-      end
-    end
-  end
-`endif
-
 endmodule

@@ -318,10 +318,36 @@ module wwk_router
     else $error("link error on port %0d without link loss", port);
   end
 
+  // The crossbar has no clock of its own, so its ownership checks live here.
   for (genvar port = 0; port < NumPorts; port++) begin : gen_owner_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        out_owned[port] |-> out_owner[port] < PortW'(NumPorts))
+    else $error("output %0d owned by input %0d, which does not exist", port, out_owner[port]);
+
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         wr_valid[port] |-> out_owned[port] && fwd_valid[out_owner[port]])
     else $error("output %0d written by an input that does not own it", port);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        wr_abandon[port] |-> out_owned[port] && !wr_valid[port])
+    else $error("output %0d abandoned without an owner, or while written", port);
+  end
+
+  for (genvar port = 0; port < NumPorts; port++) begin : gen_input_check
+    logic [NumPorts-1:0] owned_by_input;
+
+    always_comb begin
+      for (int unsigned out = 0; out < NumPorts; out++) begin
+        owned_by_input[out] = out_owned[out] && out_owner[out] == PortW'(port);
+      end
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(owned_by_input))
+    else $error("input %0d owns more than one output", port);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        fwd_valid[port] || fwd_abandon[port] |-> $onehot(owned_by_input))
+    else $error("input %0d forwards or abandons without owning an output", port);
   end
 `endif
 
