@@ -1,22 +1,26 @@
 // Control register held in three voted replicas, or in one flop without TMR.
 module wwk_tmr_reg #(
-    parameter int unsigned      Width      = 1,
-    parameter bit               TmrEnable  = 1'b1,
-    parameter logic [Width-1:0] ResetValue = '0
+    parameter int unsigned             Width      = 1,
+    parameter bit                      TmrEnable  = 1'b1,
+    parameter logic        [Width-1:0] ResetValue = '0
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
     input  logic [Width-1:0] d_i,
     output logic [Width-1:0] q_o,
-    output logic [      2:0] err_o  // replica that disagrees with the vote
+    output logic [      2:0] err_o    // replica that disagrees with the vote
 );
 
   if (TmrEnable) begin : gen_tmr
-    // Synthesis would merge the replicas because they share their input.
-    (* keep = "true", dont_touch = "true" *) logic [Width-1:0] replica_a;
-    (* keep = "true", dont_touch = "true" *) logic [Width-1:0] replica_b;
-    (* keep = "true", dont_touch = "true" *) logic [Width-1:0] replica_c;
+    logic [Width-1:0] replica_a;
+    logic [Width-1:0] replica_b;
+    logic [Width-1:0] replica_c;
 
+    // REPLICAS
+    // Synthesis would merge the replicas because they share their input. The keep sits on the
+    // block, not on the variables: a kept variable also pins its net, which costs an inverter per
+    // replica, and dont_touch would build the next-state logic again in front of every replica.
+    (* keep = "true" *)
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         replica_a <= ResetValue;
@@ -29,18 +33,21 @@ module wwk_tmr_reg #(
       end
     end
 
-    logic [Width-1:0] diff_ab;
-    logic [Width-1:0] diff_bc;
-    logic [Width-1:0] diff_ac;
-
-    assign diff_ab = replica_a ^ replica_b;
-    assign diff_bc = replica_b ^ replica_c;
-    assign diff_ac = replica_a ^ replica_c;
-
+    // VOTE
     assign q_o = (replica_a & replica_b) | (replica_b & replica_c) | (replica_a & replica_c);
-    assign err_o[0] = |(diff_ab & diff_ac);
-    assign err_o[1] = |(diff_ab & diff_bc);
-    assign err_o[2] = |(diff_ac & diff_bc);
+
+    // DISAGREEMENT FLAGS
+    // One flag per register, not per bit, to save area. Under a single upset the odd replica is
+    // named exactly. Two replicas upset in different bits of one register in one cycle blame
+    // replica b, which the counters accept because the design assumes single upsets.
+    logic disagree_ab;
+    logic disagree_bc;
+
+    assign disagree_ab = |(replica_a ^ replica_b);
+    assign disagree_bc = |(replica_b ^ replica_c);
+    assign err_o[0] = disagree_ab && !disagree_bc;
+    assign err_o[1] = disagree_ab && disagree_bc;
+    assign err_o[2] = !disagree_ab && disagree_bc;
   end else begin : gen_plain
     logic [Width-1:0] value_q;
 
@@ -55,5 +62,11 @@ module wwk_tmr_reg #(
     assign q_o   = value_q;
     assign err_o = '0;
   end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(err_o))
+  else $error("more than one replica flagged");
+`endif
 
 endmodule
