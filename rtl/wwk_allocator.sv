@@ -89,6 +89,8 @@ module wwk_allocator #(
   logic [           2:0]               list_err;
   logic [           2:0]               grant_err;
   logic [           2:0]               aging_err;
+  logic [           2:0]               link_err;
+  logic [  NumPorts-1:0]               link_up_q;
   logic [           2:0]               response_err;
 
   always_comb begin
@@ -218,9 +220,24 @@ module wwk_allocator #(
     end
   end
 
+  // LINK STATE
+  // Link state is sampled on entry to keep the codec pins off the select path, so a port is
+  // granted at most one cycle after its link went down. The output port drops such a packet
+  // as it does any packet whose link is lost while it is owned.
+  wwk_tmr_reg #(
+      .Width    (NumPorts),
+      .TmrEnable(Cfg.TmrEnable)
+  ) u_link (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (link_up_i),
+      .q_o   (link_up_q),
+      .err_o (link_err)
+  );
+
   // SELECT STAGE
   // The port granted in this cycle is already taken for the next selection.
-  assign port_usable = port_free & link_up_i & port_enable_i & ~(grant ? grant_onehot : '0);
+  assign port_usable = port_free & link_up_q & port_enable_i & ~(grant ? grant_onehot : '0);
 
   always_comb begin
     for (int unsigned input_index = 0; input_index < NumPorts; input_index++) begin
@@ -258,7 +275,7 @@ module wwk_allocator #(
       .select_input_i     (select_input),
       .select_candidates_i(select_candidates),
       .slot_valid_i       (slot_valid_q),
-      .link_up_i          (link_up_i),
+      .link_up_i          (link_up_q),
       .out_release_i      (out_release_i),
       .out_close_i        (out_close_i),
       .grant_o            (grant),
@@ -293,7 +310,7 @@ module wwk_allocator #(
     end
   end
 
-  assign tmr_err_o = slot_err | list_err | grant_err | aging_err | response_err;
+  assign tmr_err_o = slot_err | list_err | grant_err | aging_err | link_err | response_err;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -338,7 +355,7 @@ module wwk_allocator #(
       past_port_ready <= '0;
     end else begin
       past_slot_valid <= slot_valid_q;
-      past_port_ready <= ~out_owned_o & ~out_closing_o & link_up_i;
+      past_port_ready <= ~out_owned_o & ~out_closing_o & link_up_q;
     end
   end
 
@@ -434,7 +451,7 @@ module wwk_allocator #(
       prior_listed_q   <= slot_listed_q;
       prior_high_q     <= slot_high_q;
       prior_withdraw_q <= withdraw;
-      prior_usable_q   <= ~out_owned_o & ~out_closing_o & link_up_i & port_enable_i;
+      prior_usable_q   <= ~out_owned_o & ~out_closing_o & link_up_q & port_enable_i;
       prior_mask_q     <= slot_mask_q;
       prior_older_q    <= age_older;
       claimed_q        <= claimed;
