@@ -1,0 +1,32 @@
+# Times are in picoseconds, the unit of the ASAP7 libraries.
+set clock_period 2500
+
+create_clock -name clk_i -period $clock_period [get_ports clk_i]
+
+# PORT GROUPS
+set data_inputs [get_ports {rx_char_i* rx_valid_i* tx_ready_i* link_up_i* link_err_i*
+  tc_valid_i* tc_code_i* apb_req_i*}]
+set reset_input [get_ports rst_ni]
+set data_outputs [all_outputs]
+
+# INPUT DELAYS
+# The rx characters, link state and APB requests are decoded in the cycle they arrive, so the
+# codec and the APB bridge are given 35 % of the period.
+set input_max [expr {0.35 * $clock_period}]
+set input_min 25  ;# clock-to-output of a codec flop at the fast corner
+
+set_input_delay -max $input_max -clock clk_i $data_inputs
+set_input_delay -min $input_min -clock clk_i $data_inputs
+set_input_delay -max $input_max -clock clk_i $reset_input
+set_input_delay -min $input_min -clock clk_i $reset_input
+
+# OUTPUT DELAYS
+set output_max [expr {0.35 * $clock_period}]
+set output_min -20  ;# hold time of the receiving flop
+
+set_output_delay -max $output_max -clock clk_i $data_outputs
+set_output_delay -min $output_min -clock clk_i $data_outputs
+
+# EXCEPTIONS
+# The reset net is unbuffered before placement and is released synchronously by the integrator.
+set_false_path -from $reset_input
