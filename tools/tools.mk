@@ -8,3 +8,6 @@ $(BUILD)/elab/%: $(RTL_FILES) syn/fakeram7_256x32_bb.v
 	$(SYNTH) lint --top $(TOP) --rules chip --no-latches --ours syn/fakeram7_256x32_bb.v --empty-blackboxes \
 	  $(addprefix -D ,$(DEFINES_$*)) -D SYNTHESIS $(RTL_FILES) > $@.log 2>&1 || { cat $@.log; exit 1; }
 	@touch $@
+
+# SYNTHESIS
+include tools/synth.mk
