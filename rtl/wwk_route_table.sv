@@ -1,4 +1,4 @@
-// Routing table: shared lookup pipeline, reset-time clear and configuration access on one RAM.
+// Routing table: lookup pipeline, SECDED, scrubber, reset-time clear and configuration access.
 module wwk_route_table #(
     parameter  wwk_pkg::cfg_t Cfg          = wwk_pkg::DefaultCfg,
     parameter  type           lookup_req_t = wwk_pkg::lookup_req_t,
@@ -29,23 +29,25 @@ module wwk_route_table #(
   localparam int unsigned PortW = $clog2(NumPorts);
   localparam int unsigned Words = wwk_pkg::TableWords;
   localparam int unsigned IndexW = wwk_pkg::TableIndexW;
-  localparam int unsigned DataW = wwk_pkg::TableDataW;
-  localparam int unsigned CheckW = wwk_pkg::TableCheckW;
   localparam int unsigned WordW = wwk_pkg::TableWordW;
+  localparam int unsigned PeriodW = wwk_pkg::ScrubPeriodW;
   localparam int unsigned WaitLimit = Cfg.TableWaitLimit;
   localparam int unsigned WaitW = $clog2(WaitLimit + 1);
+  localparam int unsigned ScrubLast = Words - 2;  // word 223 is never read
 
   typedef logic [PortW-1:0] port_t;
   typedef logic [IndexW-1:0] index_t;
   typedef logic [WordW-1:0] word_t;
   typedef logic [WaitW-1:0] wait_t;
+  typedef logic [PeriodW-1:0] period_t;
   typedef wwk_pkg::route_entry_t entry_t;
+  typedef wwk_secded_pkg::decode_t decode_t;
 
   // RAM access in flight, one cycle after the address is taken
   typedef struct packed {
     logic  lookup;
     logic  cfg;
-    logic  read;
+    logic  scrub;
     port_t port;
   } access_t;
 
@@ -53,36 +55,45 @@ module wwk_route_table #(
   typedef struct packed {
     logic  lookup;
     logic  cfg;
+    logic  scrub;
     port_t port;
   } answer_t;
 
-  // CHECK BITS
-  // The check bits are written as zero and ignored on read, because SECDED is not built yet.
-  function automatic word_t encode_word(entry_t entry);
-    return {CheckW'(0), entry};
-  endfunction
+  // Scrub write-back, index held from the scrub read on
+  typedef struct packed {
+    logic   pending;
+    index_t index;
+  } writeback_t;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic entry_t decode_word(word_t word);
-    return entry_t'(word[DataW-1:0]);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Decoded read data
+  typedef struct packed {
+    entry_t entry;
+    logic   single_error;
+    logic   double_error;
+    index_t index;
+  } result_t;
 
-  localparam word_t ClearWord = encode_word('0);
+  localparam word_t ClearWord = wwk_secded_pkg::encode('0);
 
   // CONTROL STATE
-  index_t  clear_index_q;
-  index_t  clear_index_d;
-  wait_t   wait_count_q;
-  wait_t   wait_count_d;
-  access_t access_q;
-  access_t access_d;
-  answer_t answer_q;
-  answer_t answer_d;
-  port_t   rotate_q;  // round-robin start, not triplicated
-  port_t   rotate_d;
+  index_t     clear_index_q;
+  index_t     clear_index_d;
+  wait_t      wait_count_q;
+  wait_t      wait_count_d;
+  access_t    access_q;
+  access_t    access_d;
+  answer_t    answer_q;
+  answer_t    answer_d;
+  writeback_t writeback_q;
+  writeback_t writeback_d;
+  port_t      rotate_q;  // round-robin start, not triplicated
+  port_t      rotate_d;
+  index_t     scrub_index_q;  // next word to scrub, not triplicated
+  index_t     scrub_index_d;
+  period_t    scrub_timer_q;  // cycles to the next scrub read, not triplicated
+  period_t    scrub_timer_d;
 
-  logic    clearing;
+  logic       clearing;
 
   assign clearing = clear_index_q < index_t'(Words);
   assign ready_o  = !clearing;
@@ -120,41 +131,89 @@ module wwk_route_table #(
     end
   end
 
+  // SCRUB SCHEDULE
+  // An upset can leave the pointer on word 223 or above, which is then scrubbed as word 0.
+  index_t scrub_index;
+  logic   scrub_due;
+
+  assign scrub_index = scrub_index_q > index_t'(ScrubLast) ? '0 : scrub_index_q;
+  assign scrub_due   = scrub_period_i != '0 && scrub_timer_q[PeriodW-1:1] == '0;
+
   // RAM SLOT
-  // Order: clear, lookup, configuration access. A configuration access that has waited
-  // WaitLimit cycles takes one slot ahead of the lookups.
+  // Order: clear, lookup, configuration access, scrub write-back, scrub read. A waiting
+  // non-lookup access that has reached WaitLimit takes one slot ahead of the lookups.
   logic   config_pending;
-  logic   config_urgent;
-  logic   config_go;
+  logic   writeback_pending;
+  logic   scrub_read_pending;
+  logic   scrub_pending;
+  logic   other_pending;
+  logic   other_urgent;
   logic   lookup_go;
+  logic   config_go;
+  logic   config_write_go;
+  logic   writeback_go;
+  logic   scrub_read_go;
+  logic   scrub_hit;
   logic   ram_ce;
   logic   ram_we;
   index_t ram_addr;
   word_t  ram_wdata;
   word_t  ram_rdata;
+  word_t  writeback_word_q;
 
   assign config_pending = cfg_req_i.valid && !access_q.cfg && !answer_q.cfg;
-  assign config_urgent = wait_count_q >= wait_t'(WaitLimit);
-  assign lookup_go = ready_o && lookup_any && !(config_pending && config_urgent);
+  assign writeback_pending = writeback_q.pending;
+  assign scrub_read_pending = scrub_due && !writeback_q.pending && !access_q.scrub;
+  assign scrub_pending = writeback_pending || scrub_read_pending;
+  assign other_pending = config_pending || scrub_pending;
+  assign other_urgent = wait_count_q >= wait_t'(WaitLimit);
+
+  assign lookup_go = ready_o && lookup_any && !(other_pending && other_urgent);
   assign config_go = ready_o && config_pending && !lookup_go;
+  assign writeback_go = ready_o && writeback_pending && !lookup_go && !config_pending;
+  assign scrub_read_go = ready_o && scrub_read_pending && !lookup_go && !config_pending;
 
   assign lookup_gnt_o = lookup_go ? lookup_pick : '0;
 
+  // A configuration write to the word under scrub, from its read to its write-back, cancels
+  // the write-back. Otherwise the old entry would overwrite the new one.
+  assign config_write_go = config_go && cfg_req_i.write;
+  assign scrub_hit = config_write_go && cfg_req_i.index == writeback_q.index;
+
   always_comb begin
-    ram_ce    = 1'b1;
-    ram_we    = 1'b0;
-    ram_addr  = clear_index_q;
-    ram_wdata = ClearWord;
+    ram_ce   = 1'b1;
+    ram_we   = 1'b0;
+    ram_addr = clear_index_q;
     if (clearing) begin
       ram_we = 1'b1;
     end else if (lookup_go) begin
       ram_addr = pick_header - wwk_pkg::HdrLogicalFirst;
     end else if (config_go) begin
-      ram_we    = cfg_req_i.write;
-      ram_addr  = cfg_req_i.index;
-      ram_wdata = encode_word(cfg_req_i.entry);
+      ram_we   = cfg_req_i.write;
+      ram_addr = cfg_req_i.index;
+    end else if (writeback_go) begin
+      ram_we   = 1'b1;
+      ram_addr = writeback_q.index;
+    end else if (scrub_read_go) begin
+      ram_addr = scrub_index;
     end else begin
       ram_ce = 1'b0;
+    end
+  end
+
+  // Write data does not wait for the slot decision, which keeps the lookup requests and the
+  // scrub timer out of the encoder's path. Only the clear, a configuration write or a pending
+  // write-back can write in a cycle, and each finds its word here.
+  //
+  // The write-back stores the code word corrected at the scrub read, not a new encoding of its
+  // data. An upset of the holding register then reaches the RAM as one more correctable error,
+  // where a fresh encoding would make it a valid word.
+  always_comb begin
+    ram_wdata = wwk_secded_pkg::encode(cfg_req_i.entry);
+    if (clearing) begin
+      ram_wdata = ClearWord;
+    end else if (writeback_q.pending && !config_pending) begin
+      ram_wdata = writeback_word_q;
     end
   end
 
@@ -170,44 +229,94 @@ module wwk_route_table #(
       .rdata_o(ram_rdata)
   );
 
+  // CORRECTION
+  decode_t decoded;
+  logic    access_read;
+
+  assign decoded = wwk_secded_pkg::decode(ram_rdata);
+  assign access_read = access_q.lookup || access_q.scrub || (access_q.cfg && !cfg_req_i.write);
+
   // NEXT STATE
   always_comb begin
     clear_index_d = clear_index_q + index_t'(clearing);
 
+    // The count keeps running across a configuration access while scrub work waits, so the
+    // scrubber gets the next urgent slot.
     wait_count_d  = '0;
-    if (config_pending && ready_o && !config_go) begin
-      wait_count_d = wait_count_q + 1'b1;
+    if (ready_o && other_pending && !writeback_go && !scrub_read_go) begin
+      if (config_go) begin
+        wait_count_d = scrub_pending ? wait_count_q : '0;
+      end else begin
+        wait_count_d = wait_count_q + 1'b1;
+      end
     end
 
-    access_d = '{
-        lookup: lookup_go,
-        cfg: config_go,
-        read: lookup_go || (config_go && !cfg_req_i.write),
-        port: pick_port
+    access_d = '{lookup: lookup_go, cfg: config_go, scrub: scrub_read_go, port: pick_port};
+    answer_d = '{
+        lookup: access_q.lookup,
+        cfg: access_q.cfg,
+        scrub: access_q.scrub,
+        port: access_q.port
     };
-    answer_d = '{lookup: access_q.lookup, cfg: access_q.cfg, port: access_q.port};
+
+    writeback_d = writeback_q;
+    if (scrub_read_go) begin
+      writeback_d = '{pending: 1'b0, index: scrub_index};
+    end else if (access_q.scrub) begin
+      writeback_d.pending = decoded.single_error && !scrub_hit;
+    end else if (writeback_go || scrub_hit) begin
+      writeback_d.pending = 1'b0;
+    end
 
     rotate_d = rotate_q;
     if (lookup_go) begin
       rotate_d = (pick_port == port_t'(NumPorts - 1)) ? '0 : pick_port + 1'b1;
     end
-  end
 
-  // READ DATA
-  // One register serves both responses, since only one word is read per cycle.
-  entry_t read_entry_q;
-
-  always_ff @(posedge clk_i) begin
-    if (access_q.read) begin
-      read_entry_q <= decode_word(ram_rdata);
+    // A new period is loaded at the next scrub read. A scrubber stopped by period 0 reads at
+    // once when it is started again.
+    scrub_index_d = scrub_index_q;
+    scrub_timer_d = scrub_timer_q;
+    if (scrub_read_go) begin
+      scrub_index_d = (scrub_index == index_t'(ScrubLast)) ? '0 : scrub_index + 1'b1;
+      scrub_timer_d = scrub_period_i;
+    end else if (scrub_period_i == '0) begin
+      scrub_timer_d = '0;
+    end else if (scrub_timer_q != '0) begin
+      scrub_timer_d = scrub_timer_q - 1'b1;
     end
   end
 
+  // READ DATA
+  // One register serves every read, since only one word is read per cycle.
+  index_t  flight_index_q;
+  result_t result_q;
+
+  always_ff @(posedge clk_i) begin
+    flight_index_q <= ram_addr;
+    if (access_read) begin
+      result_q <= '{
+          entry: entry_t'(decoded.data),
+          single_error: decoded.single_error,
+          double_error: decoded.double_error,
+          index: flight_index_q
+      };
+    end
+    if (access_q.scrub) begin
+      writeback_word_q <= decoded.word;
+    end
+  end
+
+  // UNPROTECTED POINTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rotate_q <= '0;
+      rotate_q      <= '0;
+      scrub_index_q <= '0;
+      scrub_timer_q <= '0;
     end else begin
-      rotate_q <= rotate_d;
+      rotate_q      <= rotate_d;
+      scrub_index_q <= scrub_index_d;
+      scrub_timer_q <= scrub_timer_d;
     end
   end
 
@@ -216,6 +325,7 @@ module wwk_route_table #(
   logic [2:0] wait_err;
   logic [2:0] access_err;
   logic [2:0] answer_err;
+  logic [2:0] writeback_err;
 
   wwk_tmr_reg #(
       .Width    (IndexW),
@@ -261,36 +371,54 @@ module wwk_route_table #(
       .err_o (answer_err)
   );
 
-  assign tmr_err_o = clear_err | wait_err | access_err | answer_err;
+  wwk_tmr_reg #(
+      .Width    ($bits(writeback_t)),
+      .TmrEnable(Cfg.TmrEnable)
+  ) u_writeback (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (writeback_d),
+      .q_o   (writeback_q),
+      .err_o (writeback_err)
+  );
+
+  assign tmr_err_o = clear_err | wait_err | access_err | answer_err | writeback_err;
 
   // RESPONSES
+  // The request is held until its response, so its write bit still tells a write from a read.
   always_comb begin
     lookup_rsp_o               = '0;
     lookup_rsp_o.valid         = answer_q.lookup;
     lookup_rsp_o.port          = answer_q.port;
-    lookup_rsp_o.entry         = read_entry_q;
-    lookup_rsp_o.uncorrectable = 1'b0;
+    lookup_rsp_o.entry         = result_q.entry;
+    lookup_rsp_o.uncorrectable = result_q.double_error;
 
     cfg_rsp_o                  = '0;
     cfg_rsp_o.valid            = answer_q.cfg;
-    cfg_rsp_o.entry            = read_entry_q;
-    cfg_rsp_o.uncorrectable    = 1'b0;
+    cfg_rsp_o.entry            = result_q.entry;
+    cfg_rsp_o.uncorrectable    = result_q.double_error && !cfg_req_i.write;
   end
 
   // ECC EVENTS
-  assign ecc_corrected_o     = 1'b0;
-  assign ecc_uncorrectable_o = 1'b0;
-  assign ecc_index_o         = '0;
+  // Lookups and the scrubber count errors, configuration reads do not.
+  logic counted;
 
-  // The scrub period has no user until the scrubber is built.
-  (* maybe_unused *) logic unused_scrub_period;
-  assign unused_scrub_period = ^scrub_period_i;
+  assign counted             = answer_q.lookup || answer_q.scrub;
+  assign ecc_corrected_o     = counted && result_q.single_error;
+  assign ecc_uncorrectable_o = counted && result_q.double_error;
+  assign ecc_index_o         = result_q.index;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Scrub work waits at most WaitLimit lookup cycles plus one configuration access in every
+  // four cycles, which stays below twice the limit.
+  localparam int unsigned ScrubBound = 2 * WaitLimit;
+
   logic config_waiting;
+  logic other_write;
 
   assign config_waiting = cfg_req_i.valid && !cfg_rsp_o.valid;
+  assign other_write    = ram_we && !clearing && !config_write_go;
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lookup_gnt_o))
   else $error("more than one lookup grant");
@@ -335,15 +463,15 @@ module wwk_route_table #(
         lookup_waiting[port] |=> $stable(lookup_header[port]))
     else $error("input %0d changed its header before the grant", port);
   end
-  // verilog_format: on
 
+  // Reset clear
   assert property (@(posedge clk_i) disable iff (!rst_ni)
         !ready_o |-> !ram_ce || (ram_we && ram_addr == clear_index_q && ram_wdata == ClearWord))
   else $error("RAM access other than the clear before the table is ready");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !ready_o |-> lookup_gnt_o == '0 && !config_go)
-  else $error("lookup or configuration access granted before the table is ready");
+      !ready_o |-> lookup_gnt_o == '0 && !config_go && !writeback_go && !scrub_read_go)
+  else $error("table access granted before the table is ready");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) ready_o |=> ready_o)
   else $error("table ready fell");
@@ -351,8 +479,25 @@ module wwk_route_table #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear_index_q <= index_t'(Words))
   else $error("clear index beyond the table");
 
+  // Port order and wait bound
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $onehot0({clearing, lookup_go, config_go, writeback_go, scrub_read_go}))
+  else $error("two RAM accesses in one cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ready_o && lookup_any && !other_urgent |-> lookup_go)
+  else $error("lookup held off by an access that has not waited its limit");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ready_o && other_pending && other_urgent |-> !lookup_go)
+  else $error("lookup taken ahead of an access that waited its limit");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) wait_count_q <= wait_t'(WaitLimit))
-  else $error("configuration wait counter beyond its limit");
+  else $error("wait counter beyond its limit");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ready_o && config_pending |-> ##[0:WaitLimit] config_go)
+  else $error("configuration access waited more than %0d cycles", WaitLimit);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) config_go |-> ##2 cfg_rsp_o.valid)
   else $error("no configuration response two cycles after the access");
@@ -361,6 +506,14 @@ module wwk_route_table #(
         ready_o && config_waiting |-> ##[1:WaitLimit+2] cfg_rsp_o.valid)
   else $error("configuration access not answered within %0d cycles", WaitLimit + 2);
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ready_o && scrub_read_pending |-> ##[0:ScrubBound] scrub_read_go || !scrub_due)
+  else $error("scrub read waited more than %0d cycles", ScrubBound);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $rose(writeback_q.pending) |-> ##[1:ScrubBound] !writeback_q.pending)
+  else $error("scrub write-back waited more than %0d cycles", ScrubBound);
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) config_waiting |=> $stable(cfg_req_i))
   else $error("configuration request changed before its response");
 
@@ -368,8 +521,57 @@ module wwk_route_table #(
         cfg_req_i.valid |-> 32'(cfg_req_i.index) < Words)
   else $error("configuration access beyond the table");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(lookup_rsp_o.valid && cfg_rsp_o.valid))
-  else $error("lookup and configuration responses in one cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $onehot0({answer_q.lookup, answer_q.cfg, answer_q.scrub}))
+  else $error("two responses in one cycle");
+
+  // Scrub read and write-back
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scrub_read_go |-> ram_addr <= index_t'(ScrubLast) && !writeback_q.pending && !access_q.scrub)
+  else $error("scrub read of word %0d with scrub work outstanding", ram_addr);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $rose(writeback_q.pending) |-> $past(access_q.scrub && decoded.single_error))
+  else $error("write-back without a single-bit error at a scrub read");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      access_q.scrub && decoded.single_error && !scrub_hit |=> writeback_q.pending)
+  else $error("single-bit error at a scrub read left without a write-back");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      access_q.scrub && decoded.double_error |=> !writeback_q.pending)
+  else $error("write-back after a double-bit error");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scrub_hit && (access_q.scrub || writeback_q.pending) |=> !writeback_q.pending)
+  else $error("write-back kept after a configuration write to word %0d", $past(cfg_req_i.index));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      access_q.scrub || writeback_q.pending |=> $stable(writeback_q.index))
+  else $error("write-back index changed while scrub work was outstanding");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      other_write |-> writeback_q.pending && ram_addr == writeback_q.index &&
+      ram_wdata == writeback_word_q)
+  else $error("RAM write other than the clear, a configuration write or a pending write-back");
+
+  // ECC events
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $onehot0({ecc_corrected_o, ecc_uncorrectable_o}))
+  else $error("corrected and uncorrectable in one cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ecc_corrected_o || ecc_uncorrectable_o |-> answer_q.lookup || answer_q.scrub)
+  else $error("ECC event without a lookup or scrub read");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lookup_rsp_o.valid |-> ecc_uncorrectable_o == lookup_rsp_o.uncorrectable)
+  else $error("uncorrectable lookup not reported");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      answer_q.scrub || answer_q.lookup |-> ecc_index_o == $past(ram_addr, 2))
+  else $error("ECC index is not the word that was read");
+  // verilog_format: on
 `endif
 
 endmodule
