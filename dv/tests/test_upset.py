@@ -1,0 +1,459 @@
+from collections import Counter
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+from env import Env
+from traffic import EEP, EOP, LINKS, command, path_packet, payload, random_route, table_address
+from upsets import DISAGREE, SlotMasks, check_counters, port_bits, register_at, tmr_registers
+
+ID = 0x000
+IRQ_STATUS = 0x020
+IRQ_ENABLE = 0x024
+INVALID_FLAGS = 0x044
+OP_READ = 0x01
+
+FLIPS = 200
+FLIP_GAP = (8, 24)
+CHECK_EVERY = 25
+POLL = 64
+
+
+class Traffic:
+    """Tagged packets, so that every packet the router carries is distinct."""
+
+    def __init__(self, env, headers=(), logical=0.4, commands=0.0, longest=80):
+        self.env = env
+        self.headers = list(headers)
+        self.logical = logical
+        self.commands = commands
+        self.longest = longest
+        self.sequence = Counter()
+
+    def body(self, source, longest=None):
+        self.sequence[source] += 1
+        longest = self.longest if longest is None else longest
+        return [source, self.sequence[source] & 0xFF, *payload(self.env.rng, 0, longest)]
+
+    def packet(self, source, targets=LINKS, longest=None, end=EOP):
+        rng = self.env.rng
+        roll = rng.random()
+        if roll < self.commands:
+            # every command reads ID, so replies that meet on a port may leave in any order
+            return command([rng.randint(1, 16)], OP_READ, ID)
+        body = self.body(source, longest)
+        if self.headers and roll < self.commands + self.logical:
+            return [rng.choice(self.headers), *body, end]
+        return path_packet(random_route(rng, rng.choice(targets)), body, end)
+
+    def top_up(self, sources, depth=2, **options):
+        for source in sources:
+            while len(self.env.codec(source).queue) < depth:
+                self.env.send(source, self.packet(source, **options), delay=self.env.rng.randint(0, 4))
+
+
+async def random_groups(env, count):
+    rng = env.rng
+    headers = rng.sample(range(32, 255), count)
+    for header in headers:
+        ports = rng.sample(list(LINKS), rng.randint(1, 5))
+        await env.set_entry(header, ports, delete=rng.random() < 0.5, high=rng.random() < 0.3)
+    return headers
+
+
+def random_backpressure(env):
+    rng = env.rng
+    for port in LINKS:
+        env.backpressure(ready=rng.choice([1.0, 0.8, 0.6]), gap=rng.choice([0.0, 0.1, 0.3]), ports=[port])
+
+
+def pick_bit(registers, rng):
+    """One protected bit, every bit equally likely."""
+    index = rng.randrange(sum(register.width for register in registers))
+    for register in registers:
+        if index < register.width:
+            return register, index
+        index -= register.width
+    raise AssertionError("bit index out of range")
+
+
+async def flip_when(env, register, replica, bit, wanted, patience=POLL, ones=None):
+    """Flip once the bit holds `wanted`, or after `patience` cycles. True if it held it.
+
+    `ones`, a one-element list, collects the bits seen at 1 while waiting.
+    """
+    for _ in range(patience):
+        await FallingEdge(env.dut.clk)
+        value = register.read(replica)
+        if ones is not None:
+            ones[0] |= value
+        if value >> bit & 1 == wanted:
+            register.flip(replica, bit)
+            return True
+    register.flip(replica, bit)
+    return False
+
+
+class TableReader:
+    """APB reads of table entries, checked against the model, paused around other APB accesses."""
+
+    def __init__(self, env, headers):
+        self.env = env
+        self.headers = headers
+        self.reads = 0
+        self.running = False
+        self.task = None
+
+    def start(self):
+        self.running = True
+        self.task = cocotb.start_soon(self._run())
+
+    async def stop(self):
+        self.running = False
+        await self.task
+
+    async def _run(self):
+        while self.running:
+            await self.env.read(table_address(self.env.rng.choice(self.headers)))
+            self.reads += 1
+            await self.env.cycles(self.env.rng.randint(0, 6))
+
+
+@cocotb.test()
+async def test_tmr_random_upsets(dut):
+    """Single upsets in random replicas of random TMR registers under path, logical, command and APB traffic."""
+    env = Env(dut, seed=3101, watchdog=40_000)
+    await env.start()
+    rng = env.rng
+    registers = await tmr_registers(env)
+    await env.write(IRQ_ENABLE, 1)
+    headers = await random_groups(env, 10)
+    traffic = Traffic(env, headers, commands=0.03)
+    random_backpressure(env)
+    reader = TableReader(env, headers)
+    reader.start()
+
+    # UPSETS UNDER TRAFFIC
+    flips = Counter()
+    hits = Counter()
+    cleared = False
+    for number in range(1, FLIPS + 1):
+        traffic.top_up(LINKS)
+        await env.cycles(rng.randint(*FLIP_GAP))
+        if registers:
+            register, bit = pick_bit(registers, rng)
+            replica = rng.randrange(3)
+            await FallingEdge(dut.clk)
+            register.flip(replica, bit)
+            env.model.note_disagree(replica)
+            flips[replica] += 1
+            hits[register.name.split(".")[-1]] += 1
+
+        if number % CHECK_EVERY == 0:
+            await reader.stop()
+            await check_counters(env)
+            await env.check_irq()
+            if number == FLIPS // 2:
+                # counting and the interrupt must start again after a clear
+                for addr in DISAGREE:
+                    await env.write(addr, 0)
+                await env.write(IRQ_STATUS, 1)
+                await env.check_irq()
+                cleared = True
+                flips.clear()
+            random_backpressure(env)
+            reader.start()
+
+    await reader.stop()
+    stats = await env.finish()
+    counts = await check_counters(env)
+    env.log.info("flips per replica since the clear %s, DISAGREE_0..2 read %s, %d table reads",
+                 dict(sorted(flips.items())), counts[:3], reader.reads)
+    env.log.info("flips per register name %s", dict(sorted(hits.items())))
+    assert stats["exact"] == env.board.stats["expected"], stats
+    assert stats["exact"] > 400 and reader.reads > 100, (stats, reader.reads)
+    if registers:
+        assert cleared and sum(hits.values()) == FLIPS and min(flips[replica] for replica in range(3)) > 0, \
+            (flips, hits)
+        assert counts[:3] == [flips[replica] for replica in range(3)], (counts, flips)
+    else:
+        assert counts[:3] == [0, 0, 0], counts
+    await env.check_registers([INVALID_FLAGS])
+
+
+@cocotb.test()
+async def test_upsets_in_one_cycle(dut):
+    """Several upsets in one cycle count once per replica, and upsets in consecutive cycles count each."""
+    env = Env(dut, seed=3104, watchdog=30_000)
+    await env.start()
+    rng = env.rng
+    registers = await tmr_registers(env)
+    traffic = Traffic(env, await random_groups(env, 6), longest=40)
+    random_backpressure(env)
+
+    kinds = ["same replica", "each replica", "one register", "consecutive"] * 8
+    rng.shuffle(kinds)
+    counted = Counter()
+    for index, kind in enumerate(kinds if registers else []):
+        traffic.top_up(LINKS)
+        await env.cycles(rng.randint(8, 20))
+        chosen = rng.sample(registers, 3)
+        replica = rng.randrange(3)
+        await FallingEdge(dut.clk)
+        if kind == "same replica":
+            for register in chosen:
+                register.flip(replica, rng.randrange(register.width))
+            cycles = {replica: 1}
+        elif kind == "each replica":
+            for other, register in enumerate(chosen):
+                register.flip(other, rng.randrange(register.width))
+            cycles = {0: 1, 1: 1, 2: 1}
+        elif kind == "one register":
+            register = rng.choice([register for register in registers if register.width > 1])
+            for bit in rng.sample(range(register.width), 2):
+                register.flip(replica, bit)
+            cycles = {replica: 1}
+        else:
+            chosen[0].flip(replica, rng.randrange(chosen[0].width))
+            await FallingEdge(dut.clk)
+            chosen[1].flip(replica, rng.randrange(chosen[1].width))
+            cycles = {replica: 2}
+        for other, count in cycles.items():
+            env.model.note_disagree(other, count)
+            counted[other] += count
+        if index % 4 == 3:
+            await check_counters(env)
+    if not registers:
+        for _ in range(100):
+            traffic.top_up(LINKS)
+            await env.cycles(8)
+
+    stats = await env.finish()
+    counts = await check_counters(env)
+    env.log.info("DISAGREE_0..2 read %s for %d disagreement cycles, scoreboard %s", counts[:3], sum(counted.values()), stats)
+    assert stats["exact"] == env.board.stats["expected"] > 100, stats
+    assert counts[:3] == [counted[replica] for replica in range(3)], (counts, counted)
+
+
+@cocotb.test()
+async def test_flag_sweep(dut):
+    """Every bit of one replica of input 1's control register and of output 2's flags, flipped at 1 and at 0."""
+    env = Env(dut, seed=3102, watchdog=40_000)
+    await env.start()
+    rng = env.rng
+    registers = await tmr_registers(env)
+    await env.set_entry(60, [2], delete=False)
+    await env.set_entry(61, [2, 9], delete=True)
+    traffic = Traffic(env, [60, 61], logical=0.3, longest=4)
+
+    # short packets keep end markers in the buffers of input 1 and output 2
+    env.codec(2).ready_prob = 0.3
+    env.backpressure(gap=0.2, ports=range(3, 9))
+    senders = {1: [2, 2, 2, 5, 9, 14], **{source: [2, 2, 7] for source in range(3, 9)}}
+
+    def top_up():
+        for source, targets in senders.items():
+            while len(env.codec(source).queue) < 2:
+                end = EEP if rng.random() < 0.2 else EOP
+                env.send(source, traffic.packet(source, targets=targets, end=end))
+
+    targets = []
+    if registers:
+        targets = [(register_at(registers, "gen_input[1].u_input.u_ctrl_regs"), rng.randrange(3)),
+                   (register_at(registers, "gen_output[2].u_output.u_flag"), rng.randrange(3))]
+
+    # SWEEP
+    flips = Counter()
+    met = {}
+    for register, replica in targets:
+        ones = [0]
+        # narrow registers get several passes, at other moments of the traffic
+        for _ in range(max(2, 16 // register.width)):
+            for bit in range(register.width):
+                for wanted in (1, 0):
+                    top_up()
+                    hit = await flip_when(env, register, replica, bit, wanted, ones=ones)
+                    met[(register.name, bit, wanted)] = met.get((register.name, bit, wanted), False) or hit
+                    env.model.note_disagree(replica)
+                    flips[replica] += 1
+                    await env.cycles(rng.randint(4, 12))
+        await check_counters(env)
+        missed = sorted((bit, wanted) for (name, bit, wanted), hit in met.items()
+                        if name == register.name and not hit)
+        never = [bit for bit in range(register.width) if not ones[0] >> bit & 1]
+        env.log.info("%s replica %d: %d bits swept, each flipped while at 1 and while at 0, except "
+                     "(bit, value) %s, which held the other value for %d cycles; bits never seen at 1 %s",
+                     register.name, replica, register.width, missed, POLL, never)
+    if not registers:
+        for _ in range(700):
+            top_up()
+            await env.cycles(4)
+
+    stats = await env.finish()
+    counts = await check_counters(env)
+    env.log.info("DISAGREE_0..2 read %s, scoreboard %s", counts[:3], stats)
+    assert stats["exact"] == env.board.stats["expected"] > 150, stats
+    if registers:
+        assert counts[:3] == [flips[replica] for replica in range(3)], (counts, flips)
+        flag = targets[1][0]
+        assert all(met[(flag.name, bit, 1)] for bit in range(flag.width)), \
+            "an output 2 flag was never seen set, so its upset from 1 to 0 was not exercised"
+    else:
+        assert counts[:3] == [0, 0, 0], counts
+
+
+async def block(env, traffic, port, source, length):
+    """Hold `port` with a packet from `source` whose codec takes nothing."""
+    env.hold(port)
+    env.send(source, [port, *traffic.body(source, length), EOP])
+    await env.until(lambda: env.codec(port).first_valid is not None, step=1, limit=200)
+
+
+def departures(env, body, header=None):
+    """Ports on which the packet tagged like `body` left."""
+    found = []
+    for port in LINKS:
+        for record in env.tx_log[port]:
+            if record.chars[:2] == body[:2] or (header is not None and record.chars[0] == header
+                                                and record.chars[1:3] == body[:2]):
+                found.append(port)
+    return found
+
+
+@cocotb.test()
+async def test_slot_mask_upset(dut):
+    """A waiting request's slot mask takes a single-bit upset, and the packet leaves once on a port of its mask."""
+    env = Env(dut, seed=3103, watchdog=40_000)
+    await env.start()
+    rng = env.rng
+    slots = SlotMasks(dut)
+    traffic = Traffic(env, longest=20)
+    links = list(LINKS)
+
+    kinds = ["clear", "set free", "set port 0"] * 6
+    rng.shuffle(kinds)
+    restored = 0
+    for trial, kind in enumerate(kinds):
+        busy, other, blocker, other_blocker, requester, free = rng.sample(links, 6)
+        logical = trial % 2 == 1
+        header = 40 + trial
+        if logical:
+            await env.set_entry(header, [busy, other], delete=rng.random() < 0.5, high=rng.random() < 0.5)
+
+        # WAITING REQUEST
+        await block(env, traffic, busy, blocker, 150)
+        if logical:
+            await block(env, traffic, other, other_blocker, 150)
+        body = traffic.body(requester, 20)
+        chars = [header if logical else busy, *body, EOP]
+        item = env.send(requester, chars)
+        mask = port_bits(env.model.decode(requester, chars[0]).ports)
+        await env.until(lambda: item.start_cycle is not None, step=1, limit=400)
+        await env.cycles(12)
+
+        # background traffic on the ports left over
+        spare = [port for port in links if port not in (busy, other, blocker, other_blocker, requester, free)]
+        for source in rng.sample(spare, 4):
+            env.send(source, [rng.choice(spare), *traffic.body(source, 40), EOP])
+
+        # UPSET
+        await FallingEdge(dut.clk)
+        held = slots.read(requester)
+        assert held == mask, (f"trial {trial}: input {requester} should wait with mask {mask:#07x}, "
+                              f"its slot holds {held}")
+        if kind == "clear":
+            bit = rng.choice([port for port in range(17) if mask >> port & 1])
+        elif kind == "set free":
+            bit = free
+        else:
+            bit = 0
+        slots.flip(requester, bit)
+
+        # the request must come back with its own mask while the ports stay blocked
+        came_back = False
+        for _ in range(40):
+            await FallingEdge(dut.clk)
+            if slots.read(requester) == mask:
+                came_back = True
+                break
+        restored += came_back
+        await env.cycles(rng.randint(0, 20))
+        env.hold(busy, False)
+        env.hold(other, False)
+        await env.drain(quiet=32)
+
+        # LEFT ONCE ON ITS OWN MASK
+        left = departures(env, body, header if logical else None)
+        env.log.info("trial %d: %s request of input %d for %#07x, bit %d flipped (%s), %s, left on %s",
+                     trial, "logical" if logical else "path", requester, mask, bit, kind,
+                     "mask restored while waiting" if came_back else "mask not restored while waiting", left)
+        assert len(left) == 1 and mask >> left[0] & 1, f"trial {trial}: packet left on {left}"
+
+    stats = await env.finish()
+    env.log.info("%d of %d upset masks were re-issued while the request waited, scoreboard %s",
+                 restored, len(kinds), stats)
+    assert stats["exact"] == env.board.stats["expected"], stats
+    await env.check_registers([INVALID_FLAGS])
+    assert restored == len(kinds), f"only {restored} of {len(kinds)} upset masks were re-issued while waiting"
+
+
+@cocotb.test()
+async def test_slot_mask_upset_races(dut):
+    """Slot-mask upsets around the grant of a request, and in the slots of idle inputs under traffic."""
+    env = Env(dut, seed=3105, watchdog=40_000)
+    await env.start()
+    rng = env.rng
+    slots = SlotMasks(dut)
+    traffic = Traffic(env, longest=20)
+
+    # AROUND THE GRANT
+    # The blocking packet is short, so its port frees within a few cycles of the release and
+    # the upset lands before, on or after the grant of the waiting request.
+    raced = 0
+    for trial in range(12):
+        busy, blocker, requester = rng.sample(list(LINKS), 3)
+        await block(env, traffic, busy, blocker, 4)
+        body = traffic.body(requester, 20)
+        item = env.send(requester, [busy, *body, EOP])
+        await env.until(lambda: item.start_cycle is not None, step=1, limit=400)
+        await env.cycles(6)
+        env.hold(busy, False)
+        delay = rng.randint(0, 12)
+        await env.cycles(delay)
+        await FallingEdge(dut.clk)
+        bit = rng.randrange(17)
+        if slots.read(requester) is not None:
+            slots.flip(requester, bit)
+            raced += 1
+        await env.drain(quiet=32)
+        left = departures(env, body)
+        env.log.info("race %d: input %d waiting for port %d, bit %d flipped %d cycles after the release, left on %s",
+                     trial, requester, busy, bit, delay, left)
+        assert left == [busy], f"race {trial}: packet left on {left}"
+
+    # IDLE SLOTS
+    # Inputs 13 to 16 send one packet each, so that their slots hold known masks, and then
+    # stay idle while their slots take upsets under traffic among ports 1 to 12.
+    idle = range(13, 17)
+    for source in idle:
+        env.send(source, [rng.randint(1, 12), *traffic.body(source, 10), EOP])
+    await env.drain(quiet=32)
+    busy_ports = list(range(1, 13))
+    upsets = 0
+    for _ in range(40):
+        traffic.top_up(busy_ports, targets=busy_ports)
+        await env.cycles(rng.randint(6, 20))
+        await FallingEdge(dut.clk)
+        source = rng.choice(idle)
+        if slots.read(source) is not None:
+            slots.flip(source, rng.randrange(17))
+            upsets += 1
+    for source in idle:
+        for target in rng.sample(list(LINKS), 3):
+            env.send(source, [target, *traffic.body(source, 10), EOP])
+
+    stats = await env.finish()
+    env.log.info("%d upsets around a grant, %d in idle slots, scoreboard %s", raced, upsets, stats)
+    assert stats["exact"] == env.board.stats["expected"], stats
+    assert raced >= 10 and upsets >= 30, (raced, upsets)
+    await env.check_registers([INVALID_FLAGS])
