@@ -1,0 +1,12 @@
+# SIMULATOR
+SIM_EXE ?= poppy
+
+# The simulator loads cocotb through the VPI library that cocotb builds for Icarus.
+SIM_VPI := $(shell cocotb-config --lib-name-path vpi icarus)
+
+# Options for every cocotb run. The testbench make rules add SIM_OPTS_<test module>
+# to the run of that module only.
+SIM_OPTS ?=
+
+# cocotb run: $(1) file list, $(2) top module, $(3) seed, $(4) options of the run
+sim_cocotb = $(SIM_EXE) sim --timescale 1ns/1ps -vpi $(SIM_VPI) -f $(1) --top $(2) --seed $(3) $(SIM_OPTS) $(4)
