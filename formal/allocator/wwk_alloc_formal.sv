@@ -1,0 +1,504 @@
+// Allocator at four ports with its environment, its proof properties and their concurrent twins.
+module wwk_alloc_formal #(
+    parameter  int unsigned N         = 4,
+    parameter  int unsigned HoldLimit = 4,  // cycles an output stays owned or closing in the fair runs
+    parameter  int unsigned FallLimit = 3,  // link falls counted into one wait
+    parameter  bit          Tmr       = 1'b0,
+    localparam int unsigned W         = $clog2(N)
+) (
+    input  logic           clk_i,
+    input  logic           rst_ni,
+    // REQUESTS
+    input  logic [  N-1:0] load_i,
+    input  logic [N*N-1:0] mask_i,
+    input  logic [  N-1:0] high_prio_i,
+    input  logic [  N-1:0] arm_i,
+    input  logic [  N-1:0] withdraw_i,
+    // RESPONSES
+    output logic [  N-1:0] grant_o,
+    output logic [N*W-1:0] grant_port_o,
+    output logic [  N-1:0] invalid_o,
+    output logic [  N-1:0] retry_o,
+    // PORT STATE
+    input  logic [  N-1:0] port_enable_i,
+    input  logic [  N-1:0] link_up_i,
+    // OWNERSHIP
+    input  logic [  N-1:0] out_release_i,
+    input  logic [  N-1:0] out_close_i,
+    output logic [  N-1:0] out_owned_o,
+    output logic [  N-1:0] out_closing_o,
+    output logic [N*W-1:0] out_owner_o,
+    output logic [    2:0] tmr_err_o
+);
+
+  localparam wwk_pkg::cfg_t Cfg = '{
+      NumPorts: N,
+      InBufDepth: wwk_pkg::DefaultCfg.InBufDepth,
+      OutBufDepth: wwk_pkg::DefaultCfg.OutBufDepth,
+      TmrEnable: Tmr,
+      TimecodeEnable: 1'b0,
+      AgingLimit: wwk_pkg::DefaultCfg.AgingLimit,
+      TableWaitLimit: wwk_pkg::DefaultCfg.TableWaitLimit,
+      PrescaleReset: wwk_pkg::DefaultCfg.PrescaleReset,
+      TimeoutLimitReset: wwk_pkg::DefaultCfg.TimeoutLimitReset,
+      ScrubPeriodReset: wwk_pkg::DefaultCfg.ScrubPeriodReset
+  };
+
+  // Entry, list, promotion and hold terms of the grant bound, in cycles.
+  localparam int unsigned Ahead = (N - 1) + Cfg.AgingLimit + 2;
+  localparam int unsigned GrantBound = N + (HoldLimit + 1) + Ahead * (HoldLimit + 2) + 2;
+  localparam int unsigned WaitW = $clog2(GrantBound + FallLimit + 2);
+  localparam int unsigned HoldW = $clog2(HoldLimit + 1);
+  localparam int unsigned FallW = $clog2(FallLimit + 2);
+
+  typedef struct packed {
+    logic         load;
+    logic [N-1:0] mask;
+    logic         high_prio;
+    logic         arm;
+    logic         withdraw;
+  } req_t;
+
+  typedef struct packed {
+    logic         grant;
+    logic [W-1:0] port;
+    logic         invalid;
+    logic         retry;
+  } rsp_t;
+
+  req_t [N-1:0] req;
+  rsp_t [N-1:0] rsp;
+  logic [N-1:0][W-1:0] owner;
+  logic [N-1:0][N-1:0] mask;
+  logic [N-1:0][W-1:0] port;
+
+  for (genvar i = 0; i < N; i++) begin : gen_flat
+    assign mask[i] = mask_i[i*N+:N];
+    assign req[i] = '{
+            load: load_i[i],
+            mask: mask[i],
+            high_prio: high_prio_i[i],
+            arm: arm_i[i],
+            withdraw: withdraw_i[i]
+        };
+    assign grant_o[i] = rsp[i].grant;
+    assign port[i] = rsp[i].port;
+    assign grant_port_o[i*W+:W] = rsp[i].port;
+    assign invalid_o[i] = rsp[i].invalid;
+    assign retry_o[i] = rsp[i].retry;
+    assign out_owner_o[i*W+:W] = owner[i];
+  end
+
+  wwk_allocator #(
+      .Cfg(Cfg),
+      .alloc_req_t(req_t),
+      .alloc_rsp_t(rsp_t)
+  ) u_allocator (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(req),
+      .rsp_o(rsp),
+      .port_enable_i(port_enable_i),
+      .link_up_i(link_up_i),
+      .out_release_i(out_release_i),
+      .out_close_i(out_close_i),
+      .out_owned_o(out_owned_o),
+      .out_closing_o(out_closing_o),
+      .out_owner_o(owner),
+      .tmr_err_o(tmr_err_o)
+  );
+
+  // INTERFACE SHADOW
+  // The shadow follows only what crosses the ports: loads, withdrawals, responses, closes and
+  // releases. Every property compares the allocator against it.
+  logic [N-1:0] slot_q;  // request loaded, no response or withdrawal yet
+  logic [N-1:0] slot_at_grant_q;  // slot_q one cycle back
+  logic [N-1:0][N-1:0] mask_q;
+  logic [N-1:0] busy_q;  // output granted and not yet released
+  logic [N-1:0] closing_q;
+  logic [N-1:0][W-1:0] holder_q;
+  logic [N-1:0][HoldW-1:0] hold_q;
+  logic [N-1:0] up_q;
+  logic [N-1:0] enable_q;
+  logic [N-1:0] arm_q;
+
+  logic [N-1:0] answered;
+  logic [N-1:0] granted_port;
+  logic [N-1:0][W-1:0] grantee;
+  logic [N-1:0] busy_now;
+  logic [N-1:0][W-1:0] holder_now;
+  logic [N-1:0] owns;
+  logic [N-1:0] owns_after;  // owns an output that is not released or closed in this cycle
+  logic [N-1:0][N-1:0] owned_by;
+  logic [N-1:0] port_fall;
+
+  always_comb begin
+    answered = grant_o | invalid_o | retry_o;
+    granted_port = '0;
+    grantee = '0;
+    for (int i = 0; i < N; i++) begin
+      if (grant_o[i]) begin
+        granted_port[port[i]] = 1'b1;
+        grantee[port[i]] = W'(i);
+      end
+    end
+    busy_now = busy_q | granted_port;
+    for (int p = 0; p < N; p++) begin
+      holder_now[p] = granted_port[p] ? grantee[p] : holder_q[p];
+    end
+    owns = '0;
+    owns_after = '0;
+    owned_by = '0;
+    for (int p = 0; p < N; p++) begin
+      for (int i = 0; i < N; i++) begin
+        if (busy_q[p] && !closing_q[p] && holder_q[p] == W'(i)) begin
+          owns[i] = 1'b1;
+          if (!out_release_i[p] && !out_close_i[p]) owns_after[i] = 1'b1;
+        end
+        if (out_owned_o[p] && owner[p] == W'(i)) owned_by[i][p] = 1'b1;
+      end
+    end
+    port_fall = up_q & ~link_up_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q <= '0;
+      slot_at_grant_q <= '0;
+      mask_q <= '0;
+      busy_q <= '0;
+      closing_q <= '0;
+      holder_q <= '0;
+      hold_q <= '0;
+      up_q <= '0;
+      enable_q <= '0;
+      arm_q <= '0;
+    end else begin
+      slot_at_grant_q <= slot_q;
+      slot_q <= (slot_q & ~withdraw_i & ~answered) | load_i;
+      for (int i = 0; i < N; i++) begin
+        if (load_i[i]) mask_q[i] <= mask[i];
+      end
+      for (int p = 0; p < N; p++) begin
+        if (out_release_i[p]) begin
+          busy_q[p] <= 1'b0;
+          closing_q[p] <= 1'b0;
+          hold_q[p] <= '0;
+        end else begin
+          busy_q[p] <= busy_now[p];
+          if (out_close_i[p]) closing_q[p] <= 1'b1;
+          if (busy_now[p] && hold_q[p] < HoldW'(HoldLimit)) hold_q[p] <= hold_q[p] + 1'b1;
+        end
+        holder_q[p] <= holder_now[p];
+      end
+      up_q <= link_up_i;
+      enable_q <= port_enable_i;
+      arm_q <= arm_i;
+    end
+  end
+
+  // WAIT OF EACH REQUEST
+  // A wait starts in the first cycle a loaded slot is armed and ends with its response or
+  // withdrawal. live_q keeps the ports of its mask that stayed up and enabled all along. The
+  // proof tracks one input, a free constant, to keep the state small; the simulator tracks all.
+`ifdef FORMAL
+  localparam int unsigned Tracked = 1;
+  logic [W-1:0] watch_q;
+  always_ff @(posedge clk_i) watch_q <= watch_q;
+`else
+  localparam int unsigned Tracked = N;
+`endif
+
+  logic [Tracked-1:0][W-1:0] tracked;
+  logic [Tracked-1:0] waiting;
+  logic [Tracked-1:0] ended;  // answered or withdrawn in this cycle
+  logic [Tracked-1:0][WaitW-1:0] wait_q;
+  logic [Tracked-1:0][N-1:0] live_q;
+  logic [Tracked-1:0][N-1:0] live_now;
+  logic [Tracked-1:0][FallW-1:0] falls_q;
+  logic [Tracked-1:0][FallW-1:0] falls_now;
+  logic hold_ok;  // every output released within HoldLimit cycles
+  logic [Tracked-1:0] fair;
+
+  always_comb begin
+    hold_ok = 1'b1;
+    for (int p = 0; p < N; p++) begin
+      if (busy_now[p] && hold_q[p] >= HoldW'(HoldLimit - 1) && !out_release_i[p]) hold_ok = 1'b0;
+    end
+    for (int k = 0; k < Tracked; k++) begin
+`ifdef FORMAL
+      tracked[k] = watch_q;
+`else
+      tracked[k] = W'(k);
+`endif
+      waiting[k] = slot_q[tracked[k]] && arm_i[tracked[k]];
+      ended[k] = answered[tracked[k]] || withdraw_i[tracked[k]];
+      live_now[k] = ((wait_q[k] == '0) ? mask_q[tracked[k]] : live_q[k]) & port_enable_i & link_up_i;
+      falls_now[k] = falls_q[k];
+      for (int p = 0; p < N; p++) falls_now[k] = falls_now[k] + FallW'(port_fall[p]);
+      fair[k] = hold_ok && (live_now[k] != '0) && (falls_now[k] <= FallW'(FallLimit));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+      live_q <= '0;
+      falls_q <= '0;
+    end else begin
+      for (int k = 0; k < Tracked; k++) begin
+        if (waiting[k] && !ended[k]) begin
+          if (wait_q[k] != '1) wait_q[k] <= wait_q[k] + 1'b1;
+          live_q[k] <= live_now[k];
+          falls_q[k] <= (falls_now[k] > FallW'(FallLimit)) ? FallW'(FallLimit + 1) : falls_now[k];
+        end else begin
+          wait_q[k] <= '0;
+          live_q[k] <= '0;
+          falls_q[k] <= '0;
+        end
+      end
+    end
+  end
+
+`ifdef FORMAL
+  // RESET
+  // One reset at the start, then none.
+  logic started_q = 1'b0;
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+
+  always_comb begin
+    if (!started_q) assume (!rst_ni);
+    else assume (rst_ni);
+  end
+
+  // ENVIRONMENT
+  always_comb begin
+    if (rst_ni) begin
+      for (int i = 0; i < N; i++) begin
+        if (load_i[i]) assume ((!slot_q[i] || answered[i]) && !withdraw_i[i] && mask[i] != '0);
+        if (withdraw_i[i]) assume (slot_q[i]);
+        if (arm_i[i]) assume (!owns_after[i]);
+        if (slot_q[i] && arm_q[i] && !answered[i] && !withdraw_i[i]) assume (arm_i[i]);
+      end
+      for (int p = 0; p < N; p++) begin
+        if (out_release_i[p]) assume (busy_now[p] && !out_close_i[p]);
+        if (out_close_i[p]) assume (busy_now[p] && !closing_q[p]);
+      end
+    end
+  end
+
+  // Once proved in their own task, the ownership properties are assumed by the grant bound
+  // task, which keeps the state that proof searches small.
+`ifdef ALLOC_LEMMAS
+`define ALLOC_OWNERSHIP assume
+`else
+`define ALLOC_OWNERSHIP assert
+`endif
+
+  // OWNERSHIP
+  always_comb begin
+    if (rst_ni) begin
+      `ALLOC_OWNERSHIP ((grant_o & (grant_o - 1'b1)) == '0);
+      for (int p = 0; p < N; p++) begin
+        `ALLOC_OWNERSHIP (!(granted_port[p] && busy_q[p]));
+        `ALLOC_OWNERSHIP (out_owned_o[p] == (busy_now[p] && !closing_q[p]));
+        `ALLOC_OWNERSHIP (out_closing_o[p] == closing_q[p]);
+        `ALLOC_OWNERSHIP (!out_owned_o[p] || owner[p] == holder_now[p]);
+      end
+      for (int i = 0; i < N; i++) begin
+        `ALLOC_OWNERSHIP (!(grant_o[i] && owns[i]));
+        `ALLOC_OWNERSHIP ((owned_by[i] & (owned_by[i] - 1'b1)) == '0);
+        `ALLOC_OWNERSHIP (!grant_o[i] || (slot_at_grant_q[i] && mask_q[i][port[i]] && up_q[port[i]]));
+        `ALLOC_OWNERSHIP (!invalid_o[i] || (slot_at_grant_q[i] && (mask_q[i] & enable_q) == '0));
+        `ALLOC_OWNERSHIP (!retry_o[i]);
+      end
+      `ALLOC_OWNERSHIP (tmr_err_o == '0);
+    end
+  end
+
+`ifdef ALLOC_FAIR
+  // GRANT BOUND
+  always_comb begin
+    if (rst_ni) begin
+      assume (hold_ok);
+      if (waiting[0]) assume (fair[0]);
+      assert (!(waiting[0] && !ended[0] && wait_q[0] >= WaitW'(GrantBound) + WaitW'(falls_now[0])));
+    end
+  end
+`endif
+
+  // REACHABILITY
+  always_comb begin
+    if (rst_ni) begin
+      cover (|grant_o);
+      cover (|out_closing_o);
+      cover (|invalid_o);
+      cover (waiting[0] && answered[tracked[0]] && wait_q[0] >= WaitW'(12));
+      cover (out_owned_o == '1);
+    end
+  end
+
+`else
+  // CONCURRENT TWINS
+  // The simulator checks the same properties as temporal assertions. The environment rules
+  // become checks on the testbench, and the grant bound is checked only while the run is fair.
+  int unsigned sva_errors = 0;
+  int unsigned bound_checks = 0;
+  logic fair_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) fair_q <= 1'b1;
+    else if (!hold_ok || (waiting & ~fair) != '0) fair_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < N; i++) begin
+      if (rst_ni && fair_q && grant_o[i] && wait_q[i] != '0) bound_checks <= bound_checks + 1;
+    end
+  end
+
+  for (genvar i = 0; i < N; i++) begin : gen_input_sva
+    load_empty_slot_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        load_i[i] |-> (!slot_q[i] || answered[i]) && !withdraw_i[i] && mask[i] != '0)
+    else begin
+      sva_errors++;
+      $error("load into an occupied slot or with an empty mask");
+    end
+
+    withdraw_loaded_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) withdraw_i[i] |-> slot_q[i])
+    else begin
+      sva_errors++;
+      $error("withdraw without a request");
+    end
+
+    arm_held_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        slot_q[i] && arm_i[i] && !answered[i] && !withdraw_i[i]
+        |=> arm_i[i] || answered[i] || withdraw_i[i] || !slot_q[i])
+    else begin
+      sva_errors++;
+      $error("arm dropped before the grant");
+    end
+
+    arm_when_free_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) arm_i[i] |-> !owns_after[i])
+    else begin
+      sva_errors++;
+      $error("arm while the input owns an output");
+    end
+
+    one_output_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(owned_by[i]) <= 1)
+    else begin
+      sva_errors++;
+      $error("input owns two outputs");
+    end
+
+    grant_to_request_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        grant_o[i] |-> $past(slot_q[i]) && up_q[port[i]] && mask_q[i][port[i]])
+    else begin
+      sva_errors++;
+      $error("grant without a request for that port");
+    end
+
+    invalid_when_emptied_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        invalid_o[i] |-> $past(slot_q[i] && (mask_q[i] & port_enable_i) == '0))
+    else begin
+      sva_errors++;
+      $error("invalid while the mask held an enabled port");
+    end
+
+    no_retry_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !retry_o[i])
+    else begin
+      sva_errors++;
+      $error("retry without a parity fault");
+    end
+
+    grant_bound_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !fair_q)
+        waiting[i] && wait_q[i] == '0 |-> ##[0:GrantBound+FallLimit] ended[i])
+    else begin
+      sva_errors++;
+      $error("request not granted within the bound");
+    end
+  end
+
+  for (genvar p = 0; p < N; p++) begin : gen_output_sva
+    grant_free_output_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        granted_port[p] |-> $past(!out_owned_o[p] && !out_closing_o[p] && link_up_i[p]))
+    else begin
+      sva_errors++;
+      $error("output granted while owned, closing or down");
+    end
+
+    grant_sets_owner_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        granted_port[p] |-> out_owned_o[p] && owner[p] == grantee[p])
+    else begin
+      sva_errors++;
+      $error("grant not shown as ownership");
+    end
+
+    owner_only_by_grant_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        $rose(out_owned_o[p]) || (out_owned_o[p] && $changed(owner[p])) |-> granted_port[p])
+    else begin
+      sva_errors++;
+      $error("ownership taken without a grant");
+    end
+
+    close_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        out_close_i[p] && out_owned_o[p] && !out_release_i[p] |=> out_closing_o[p] && !out_owned_o[p])
+    else begin
+      sva_errors++;
+      $error("close did not turn the output closing");
+    end
+
+    release_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        out_release_i[p] |=> !out_closing_o[p] && (!out_owned_o[p] || granted_port[p]))
+    else begin
+      sva_errors++;
+      $error("release did not free the output");
+    end
+
+    held_until_released_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (out_owned_o[p] || out_closing_o[p]) && !out_release_i[p] |=> out_owned_o[p] || out_closing_o[p])
+    else begin
+      sva_errors++;
+      $error("output freed without a release");
+    end
+
+    release_busy_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        out_release_i[p] || out_close_i[p] |-> busy_now[p] && !(out_release_i[p] && out_close_i[p]))
+    else begin
+      sva_errors++;
+      $error("release or close of an output that is not held");
+    end
+  end
+
+  one_grant_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant_o))
+  else begin
+    sva_errors++;
+    $error("several grants in one cycle");
+  end
+
+  no_tmr_error_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tmr_err_o == '0)
+  else begin
+    sva_errors++;
+    $error("replica disagreement without an upset");
+  end
+`endif
+
+endmodule
