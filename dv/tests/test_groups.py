@@ -129,7 +129,7 @@ def audit_losses(env, seen, vanished):
         later = []
         for (source, sequence), found in seen.items():
             other = env.items.get((source, sequence))
-            if source == entry.packet.src and other is not None and other.start_cycle > item.start_cycle:
+            if source == entry.packet.src and other is not None and (other.start_cycle or 0) > item.start_cycle:
                 later += [first for first, _, _ in found]
         until = min(later, default=env.cycle)
         if not any(item.start_cycle <= cycle <= until and port in entry.packet.ports for cycle, port in drops):
