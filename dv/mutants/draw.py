@@ -17,12 +17,12 @@ HEADER = ("# Deliberate test bugs. Each row is applied to a copy of rtl/ by run.
 # UNITS AND THEIR TESTS
 UNITS = [
     (r"wwk_input_port", "input", "test_path test_corners test_timeout"),
-    (r"wwk_(route_table|sram_sp)", "table", "test_logical"),
+    (r"wwk_(route_table|sram_sp)", "table", "table test_logical"),
     (r"wwk_(alloc_\w+|allocator|find_first)", "allocator", "alloc test_stress"),
     (r"wwk_(crossbar|output_port)", "crossbar", "test_path test_corners"),
     (r"wwk_config_\w+", "config", "test_registers test_commands"),
     (r"wwk_timecode", "timecode", "test_timecode"),
-    (r"wwk_(fault_manager|tmr_reg)", "fault", "test_registers test_timeout test_corners"),
+    (r"wwk_(fault_manager|tmr_reg)", "fault", "test_upset test_registers test_timeout test_corners"),
 ]
 # The RAM wrapper holds the macro hookup, which is not simulated, and a model of the macro.
 EXCLUDED = {"wwk_router.sv", "wwk_sram_sp.sv"}

@@ -1,0 +1,15 @@
+# MUTANTS
+# A unit joins the list once its own tests pass.
+MUTANT_UNITS ?= input table allocator crossbar config timecode fault
+MUTANT_JOBS ?= $(shell nproc)
+MUTANT_BUILD ?= $(or $(BUILD),build)/mutants
+
+.PHONY: mutants mutants-draw
+
+mutants:
+	$(or $(PYTHON),python3) dv/mutants/run.py --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS) \
+		--build $(MUTANT_BUILD)
+
+# Adds rows only, and only where the table holds fewer than asked for
+mutants-draw:
+	$(or $(PYTHON),python3) dv/mutants/draw.py
