@@ -18,7 +18,7 @@ module wwk_alloc_grant #(
     // GRANT
     output logic                           grant_o,
     output logic [   PortW-1:0]            grant_port_o,
-    output logic [NumPorts-1:0]            grant_onehot_o,
+    output logic [NumPorts-1:0]            grant_onehot_o,       // zero without a grant
     output logic [NumPorts-1:0]            free_o,
     // OWNERSHIP
     output logic [NumPorts-1:0]            out_owned_o,
@@ -36,17 +36,22 @@ module wwk_alloc_grant #(
   logic [  NumPorts-1:0]            closing_d;
   logic [  NumPorts-1:0][PortW-1:0] owner_q;
   logic [  NumPorts-1:0][PortW-1:0] owner_d;
-  logic [     PortW-1:0]            last_grant_q;
+  logic [  NumPorts-1:0]            window_q;  // ports after the last one granted
+  logic [  NumPorts-1:0]            window_d;
   logic [  NumPorts-1:0]            available;
   logic [IndexRange-1:0]            slot_valid_range;
   logic                             slot_still_valid;
   logic                             port_found;
+  logic [  NumPorts-1:0]            port_onehot;
 
   // PORT CHOICE
   // Only ports of the registered candidate vector are offered, never one that became free
-  // after the selection, because an older request may list it.
+  // after the selection, because an older request may list it. Every candidate was free at
+  // the selection and was not the port granted in that cycle. Only a grant takes a free port,
+  // so the candidate is still free and just its link is checked again. This keeps the
+  // ownership registers off the grant path.
   assign free_o    = ~owned_q & ~closing_q;
-  assign available = select_candidates_i & free_o & link_up_i;
+  assign available = select_candidates_i & link_up_i;
 
   always_comb begin
     slot_valid_range = '0;
@@ -58,21 +63,27 @@ module wwk_alloc_grant #(
   wwk_alloc_rotate #(
       .Width(NumPorts)
   ) u_rotate (
-      .vector_i(available),
-      .last_i  (last_grant_q),
-      .onehot_o(grant_onehot_o),
-      .index_o (grant_port_o),
-      .found_o (port_found)
+      .vector_i     (available),
+      .window_i     (window_q),
+      .onehot_o     (port_onehot),
+      .index_o      (grant_port_o),
+      .found_o      (port_found),
+      .next_window_o(window_d)
   );
 
-  assign grant_o = select_valid_i & slot_still_valid & port_found;
+  // The one-hot choice is zero when no port is found, so the grant qualifier needs only the
+  // early terms and the select stage sees the taken port sooner.
+  assign grant_o        = select_valid_i & slot_still_valid & port_found;
+  assign grant_onehot_o = (select_valid_i & slot_still_valid) ? port_onehot : '0;
 
-  // ROTATION POINTER
+  // ROTATION WINDOW
+  // Held as a mask rather than a port index, so the search needs no decode. It is not
+  // protected, and any value still yields a port of the candidates.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_grant_q <= '0;
+      window_q <= ~NumPorts'(1'b1);
     end else if (grant_o) begin
-      last_grant_q <= grant_port_o;
+      window_q <= window_d;
     end
   end
 

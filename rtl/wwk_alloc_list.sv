@@ -11,7 +11,10 @@ module wwk_alloc_list #(
     input  logic [NumPorts-1:0]               high_i,
     input  logic [NumPorts-1:0]               drop_i,
     input  logic                              grant_i,
-    input  logic [NumPorts-1:0][NumPorts-1:0] candidates_i,
+    input  logic [NumPorts-1:0][NumPorts-1:0] masks_i,
+    // PORTS
+    input  logic [NumPorts-1:0]               port_ready_i,         // free, up and enabled
+    input  logic [NumPorts-1:0]               port_taken_i,         // granted in this cycle
     // INTAKE
     input  logic                              append_i,
     input  logic [   PortW-1:0]               append_input_i,
@@ -28,33 +31,29 @@ module wwk_alloc_list #(
   localparam int unsigned IndexRange = 2 ** PortW;
   localparam int unsigned ListW = NumPorts * (PortW + 1);
   localparam int unsigned SelectW = 1 + PortW + NumPorts;
+  localparam int unsigned GroupSize = 4;  // positions per step of the compaction rank
 
   logic [  NumPorts-1:0]               entry_valid_q;
   logic [  NumPorts-1:0]               entry_valid_d;
   logic [  NumPorts-1:0][   PortW-1:0] entry_input_q;
   logic [  NumPorts-1:0][   PortW-1:0] entry_input_d;
   logic [  NumPorts-1:0][NumPorts-1:0] holds;  // [position][input]
+  logic [  NumPorts-1:0][NumPorts-1:0] reach;  // [input]: ports ready before this grant
   logic [  NumPorts-1:0]               eligible;
   logic [  NumPorts-1:0]               entry_eligible;
   logic [  NumPorts-1:0]               entry_high;
-  logic [  NumPorts-1:0]               entry_dropped;
-  logic [  NumPorts-1:0]               entry_granted;
   logic [  NumPorts-1:0]               entry_removed;
   logic [IndexRange-1:0]               high_range;
-  logic [IndexRange-1:0]               drop_range;
-  logic [  NumPorts-1:0]               granted_ahead;
-  logic [  NumPorts-1:0][   PortW-1:0] dropped_before;
-  logic [  NumPorts-1:0][   PortW-1:0] dropped_before_plus;
-  logic [  NumPorts-1:0]               high_onehot;
-  logic [  NumPorts-1:0]               any_onehot;
+  logic [2*NumPorts-1:0]               doubled_onehot;
   logic [  NumPorts-1:0]               chosen;
   logic [  NumPorts-1:0]               chosen_input;
-  logic                                high_found;
   logic                                any_found;
   logic                                select_valid_d;
   logic [     PortW-1:0]               select_input_d;
   logic [  NumPorts-1:0]               select_candidates_d;
-  logic [  NumPorts-1:0][   PortW-1:0] removed_before;
+  logic [  NumPorts-1:0]               entry_kept;
+  logic [  NumPorts-1:0][NumPorts-1:0] kept_rank;  // [position]: kept entries below, one-hot
+  logic [    NumPorts:0]               tail;  // all kept entries, one-hot
   logic [  NumPorts-1:0]               packed_valid;
   logic [  NumPorts-1:0][   PortW-1:0] packed_input;
   logic [           2:0]               list_err;
@@ -74,56 +73,50 @@ module wwk_alloc_list #(
 
   // ELIGIBILITY
   // Masks are reduced per input before the positions pick their bits. The entry granted in
-  // this cycle and every entry dropped in this cycle are excluded.
+  // this cycle and every entry dropped in this cycle are excluded. The port taken by this
+  // cycle's grant is the latest term and enters just before the reduction.
   always_comb begin
     for (int unsigned input_index = 0; input_index < NumPorts; input_index++) begin
+      reach[input_index] = masks_i[input_index] & port_ready_i;
       eligible[input_index] = listed_i[input_index] & ~drop_i[input_index] &
-          ~(grant_i && select_input_o == PortW'(input_index)) & (|candidates_i[input_index]);
+          ~(grant_i && select_input_o == PortW'(input_index)) &
+          (|(reach[input_index] & ~port_taken_i));
     end
     high_range = '0;
-    drop_range = '0;
     high_range[NumPorts-1:0] = high_i;
-    drop_range[NumPorts-1:0] = drop_i;
     for (int unsigned position = 0; position < NumPorts; position++) begin
       entry_eligible[position] = |(holds[position] & eligible);
       entry_high[position] = high_range[entry_input_q[position]];
-      entry_dropped[position] = entry_valid_q[position] & drop_range[entry_input_q[position]];
-      entry_granted[position]  = entry_valid_q[position] &&
-          entry_input_q[position] == select_input_o;
     end
   end
 
   // OLDEST ELIGIBLE ENTRY
+  // The high-priority copy sits below the full one, so one search gives the oldest eligible
+  // high-priority entry, else the oldest eligible entry, without a select after it.
   wwk_find_first #(
-      .Width(NumPorts)
-  ) u_first_high (
-      .vector_i(entry_eligible & entry_high),
-      .onehot_o(high_onehot),
-      .found_o (high_found)
-  );
-
-  wwk_find_first #(
-      .Width(NumPorts)
-  ) u_first_any (
-      .vector_i(entry_eligible),
-      .onehot_o(any_onehot),
+      .Width(2 * NumPorts)
+  ) u_first (
+      .vector_i({entry_eligible, entry_eligible & entry_high}),
+      .onehot_o(doubled_onehot),
       .found_o (any_found)
   );
 
-  assign chosen = high_found ? high_onehot : any_onehot;
+  assign chosen = doubled_onehot[NumPorts-1:0] | doubled_onehot[2*NumPorts-1:NumPorts];
 
   // SELECTED INPUT AND ITS CANDIDATES
   always_comb begin
-    select_input_d      = '0;
-    select_candidates_d = '0;
+    logic [NumPorts-1:0] chosen_reach;
+    select_input_d = '0;
+    chosen_reach   = '0;
     for (int unsigned input_index = 0; input_index < NumPorts; input_index++) begin
       chosen_input[input_index] = 1'b0;
       for (int unsigned position = 0; position < NumPorts; position++) begin
         chosen_input[input_index] |= chosen[position] & holds[position][input_index];
       end
       select_input_d |= chosen_input[input_index] ? PortW'(input_index) : '0;
-      select_candidates_d |= chosen_input[input_index] ? candidates_i[input_index] : '0;
+      chosen_reach |= chosen_input[input_index] ? reach[input_index] : '0;
     end
+    select_candidates_d = chosen_reach & ~port_taken_i;
   end
 
   assign select_valid_d = any_found;
@@ -140,82 +133,64 @@ module wwk_alloc_list #(
   );
 
   // COMPACTION
-  // Every kept entry moves down by the number of removed entries ahead of it. The count of
-  // dropped entries is ready early, and the late grant only picks between it and the count
-  // plus one. The shift is then applied one bit at a time from the least significant bit,
-  // which never lets two kept entries meet in one position.
+  // An entry leaves the list in the cycle after its slot stopped being listed (granted,
+  // withdrawn or refused). It is no longer eligible by then, and compaction runs from registers
+  // only, which keeps the late withdraw and grant terms off the list's next state. Every kept
+  // entry moves down to its rank among the kept entries. Ranks are one-hot, so each position
+  // picks its new entry with one AND-OR and no adder. The rank is carried from group to group
+  // by the group's own count, so the chain is one step per group rather than per position.
   always_comb begin
-    logic [PortW:0] count;
-    logic           ahead;
-    count = '0;
-    ahead = 1'b0;
     for (int unsigned position = 0; position < NumPorts; position++) begin
-      dropped_before[position]      = count[PortW-1:0];
-      dropped_before_plus[position] = count[PortW-1:0] + 1'b1;
-      granted_ahead[position]       = ahead;
-      count += (PortW + 1)'(entry_dropped[position]);
-      ahead |= entry_granted[position] & ~entry_dropped[position];
+      entry_kept[position]    = entry_valid_q[position] & |(holds[position] & listed_i);
+      entry_removed[position] = entry_valid_q[position] & ~entry_kept[position];
     end
   end
 
   always_comb begin
-    for (int unsigned position = 0; position < NumPorts; position++) begin
-      entry_removed[position] = entry_dropped[position] | (grant_i & entry_granted[position]);
-      removed_before[position] = (grant_i && granted_ahead[position]) ?
-          dropped_before_plus[position] : dropped_before[position];
-    end
-  end
-
-  always_comb begin
-    logic [2*NumPorts-1:0]            stage_valid;
-    logic [2*NumPorts-1:0][PortW-1:0] stage_input;
-    logic [2*NumPorts-1:0][PortW-1:0] stage_shift;
-    logic [  NumPorts-1:0]            next_valid;
-    logic [  NumPorts-1:0][PortW-1:0] next_input;
-    logic [  NumPorts-1:0][PortW-1:0] next_shift;
-    logic                             stay;
-    logic                             arrive;
-
-    stage_valid = '0;
-    stage_input = '0;
-    stage_shift = '0;
-    for (int unsigned position = 0; position < NumPorts; position++) begin
-      stage_valid[position] = entry_valid_q[position] & ~entry_removed[position];
-      stage_input[position] = stage_valid[position] ? entry_input_q[position] : '0;
-      stage_shift[position] = removed_before[position];
-    end
-
-    for (int unsigned stage = 0; stage < PortW; stage++) begin
-      for (int unsigned position = 0; position < NumPorts; position++) begin
-        stay = stage_valid[position] & ~stage_shift[position][stage];
-        arrive = stage_valid[position+(1<<stage)] & stage_shift[position+(1<<stage)][stage];
-        next_valid[position] = stay | arrive;
-        next_input[position] = (stay ? stage_input[position] : '0) |
-            (arrive ? stage_input[position+(1<<stage)] : '0);
-        next_shift[position] = (stay ? stage_shift[position] : '0) |
-            (arrive ? stage_shift[position+(1<<stage)] : '0);
+    logic [ NumPorts:0] base;
+    logic [ NumPorts:0] rank;
+    logic [GroupSize:0] count;
+    base = (NumPorts + 1)'(1'b1);
+    for (int unsigned first = 0; first < NumPorts; first += GroupSize) begin
+      rank  = base;
+      count = (GroupSize + 1)'(1'b1);
+      for (int unsigned position = first; position < first + GroupSize; position++) begin
+        if (position < NumPorts) begin
+          kept_rank[position] = rank[NumPorts-1:0];
+          if (entry_kept[position]) begin
+            rank  = rank << 1;
+            count = count << 1;
+          end
+        end
       end
-      stage_valid = '0;
-      stage_input = '0;
-      stage_shift = '0;
-      stage_valid[NumPorts-1:0] = next_valid;
-      stage_input[NumPorts-1:0] = next_input;
-      stage_shift[NumPorts-1:0] = next_shift;
+      rank = '0;
+      for (int unsigned shift = 0; shift <= GroupSize; shift++) begin
+        rank |= count[shift] ? base << shift : '0;
+      end
+      base = rank;
     end
+    tail = base;
+  end
 
-    packed_valid = stage_valid[NumPorts-1:0];
-    packed_input = stage_input[NumPorts-1:0];
+  always_comb begin
+    logic moves;
+    for (int unsigned position = 0; position < NumPorts; position++) begin
+      packed_valid[position] = 1'b0;
+      packed_input[position] = '0;
+      for (int unsigned source = position; source < NumPorts; source++) begin
+        moves = entry_kept[source] & kept_rank[source][position];
+        packed_valid[position] |= moves;
+        packed_input[position] |= moves ? entry_input_q[source] : '0;
+      end
+    end
   end
 
   // APPEND AT THE TAIL
   always_comb begin
-    entry_valid_d = packed_valid;
-    entry_input_d = packed_input;
     for (int unsigned position = 0; position < NumPorts; position++) begin
-      if (append_i && !packed_valid[position] && (position == 0 || packed_valid[position-1])) begin
-        entry_valid_d[position] = 1'b1;
-        entry_input_d[position] = append_input_i;
-      end
+      entry_valid_d[position] = packed_valid[position] | (append_i & tail[position]);
+      entry_input_d[position] = (append_i && tail[position]) ?
+          append_input_i : packed_input[position];
     end
   end
 
@@ -256,6 +231,12 @@ module wwk_alloc_list #(
       append_i
   ))
   else $error("compaction lost or duplicated an entry");
+
+  for (genvar position = 0; position < NumPorts; position++) begin : gen_tail_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        packed_valid[position] == |(tail >> (position + 1)))
+    else $error("list tail and compacted entries disagree at position %0d", position);
+  end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(chosen))
   else $error("select stage chose more than one position");

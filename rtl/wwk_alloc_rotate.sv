@@ -4,35 +4,23 @@ module wwk_alloc_rotate #(
     localparam int unsigned IndexW = (Width > 1) ? $clog2(Width) : 1
 ) (
     input  logic [ Width-1:0] vector_i,
-    input  logic [IndexW-1:0] last_i,
+    input  logic [ Width-1:0] window_i,      // positions after the last one served
     output logic [ Width-1:0] onehot_o,
     output logic [IndexW-1:0] index_o,
-    output logic              found_o
+    output logic              found_o,
+    output logic [ Width-1:0] next_window_o  // window once the result is served
 );
 
-  logic [Width-1:0] after_last;
   logic [Width-1:0] upper_onehot;
   logic [Width-1:0] wrap_onehot;
   logic             upper_found;
   logic             wrap_found;
 
-  // SEARCH WINDOW
-  // The pointer is not protected. A value past the top bit is read as 0.
-  always_comb begin
-    for (int unsigned position = 0; position < Width; position++) begin
-      if (32'(last_i) < Width) begin
-        after_last[position] = position > 32'(last_i);
-      end else begin
-        after_last[position] = position > 0;
-      end
-    end
-  end
-
   // TWO SEARCHES
   wwk_find_first #(
       .Width(Width)
   ) u_upper (
-      .vector_i(vector_i & after_last),
+      .vector_i(vector_i & window_i),
       .onehot_o(upper_onehot),
       .found_o (upper_found)
   );
@@ -47,6 +35,16 @@ module wwk_alloc_rotate #(
 
   assign onehot_o = upper_found ? upper_onehot : wrap_onehot;
   assign found_o  = wrap_found;
+
+  // WINDOW AFTER THE RESULT
+  always_comb begin
+    logic served;
+    served = 1'b0;
+    for (int unsigned position = 0; position < Width; position++) begin
+      next_window_o[position] = served;
+      served |= onehot_o[position];
+    end
+  end
 
   // INDEX OF THE RESULT
   always_comb begin

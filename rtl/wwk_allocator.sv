@@ -54,11 +54,11 @@ module wwk_allocator #(
   logic [  NumPorts-1:0]               intake_onehot;
   logic [     PortW-1:0]               intake_input;
   logic                                intake_found;
-  logic [     PortW-1:0]               last_intake_q;
+  logic [  NumPorts-1:0]               intake_window_q;  // inputs after the last one taken in
+  logic [  NumPorts-1:0]               intake_window_d;
 
   // SELECT AND GRANT
-  logic [  NumPorts-1:0]               port_usable;
-  logic [  NumPorts-1:0][NumPorts-1:0] candidates;
+  logic [  NumPorts-1:0]               port_ready;
   logic                                select_valid;
   logic [     PortW-1:0]               select_input;
   logic [  NumPorts-1:0]               select_candidates;
@@ -129,18 +129,19 @@ module wwk_allocator #(
   wwk_alloc_rotate #(
       .Width(NumPorts)
   ) u_intake (
-      .vector_i(intake_ready),
-      .last_i  (last_intake_q),
-      .onehot_o(intake_onehot),
-      .index_o (intake_input),
-      .found_o (intake_found)
+      .vector_i     (intake_ready),
+      .window_i     (intake_window_q),
+      .onehot_o     (intake_onehot),
+      .index_o      (intake_input),
+      .found_o      (intake_found),
+      .next_window_o(intake_window_d)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_intake_q <= '0;
+      intake_window_q <= ~NumPorts'(1'b1);
     end else if (intake_found) begin
-      last_intake_q <= intake_input;
+      intake_window_q <= intake_window_d;
     end
   end
 
@@ -221,9 +222,9 @@ module wwk_allocator #(
   end
 
   // LINK STATE
-  // Link state is sampled on entry to keep the codec pins off the select path, so a port is
-  // granted at most one cycle after its link went down. The output port drops such a packet
-  // as it does any packet whose link is lost while it is owned.
+  // The select stage reads link state sampled on entry, which keeps the codec pins off its path.
+  // The grant stage still checks the pins, so a port whose link has just gone down is never
+  // granted, and a port whose link returns is chosen from the next cycle.
   wwk_tmr_reg #(
       .Width    (NumPorts),
       .TmrEnable(Cfg.TmrEnable)
@@ -236,14 +237,8 @@ module wwk_allocator #(
   );
 
   // SELECT STAGE
-  // The port granted in this cycle is already taken for the next selection.
-  assign port_usable = port_free & link_up_q & port_enable_i & ~(grant ? grant_onehot : '0);
-
-  always_comb begin
-    for (int unsigned input_index = 0; input_index < NumPorts; input_index++) begin
-      candidates[input_index] = slot_mask_q[input_index] & port_usable;
-    end
-  end
+  // The list takes the port granted in this cycle out of these for the next selection.
+  assign port_ready = port_free & link_up_q & port_enable_i;
 
   wwk_alloc_list #(
       .Cfg(Cfg)
@@ -254,7 +249,9 @@ module wwk_allocator #(
       .high_i             (slot_high_q),
       .drop_i             (drop),
       .grant_i            (grant),
-      .candidates_i       (candidates),
+      .masks_i            (slot_mask_q),
+      .port_ready_i       (port_ready),
+      .port_taken_i       (grant_onehot),
       .append_i           (intake_found),
       .append_input_i     (intake_input),
       .select_valid_o     (select_valid),
@@ -275,7 +272,7 @@ module wwk_allocator #(
       .select_input_i     (select_input),
       .select_candidates_i(select_candidates),
       .slot_valid_i       (slot_valid_q),
-      .link_up_i          (link_up_q),
+      .link_up_i          (link_up_i),
       .out_release_i      (out_release_i),
       .out_close_i        (out_close_i),
       .grant_o            (grant),
@@ -347,28 +344,38 @@ module wwk_allocator #(
 
   // Snapshot of the cycle before the grant decision
   logic [NumPorts-1:0] past_slot_valid;
+  logic [NumPorts-1:0] past_slot_listed;
   logic [NumPorts-1:0] past_port_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      past_slot_valid <= '0;
-      past_port_ready <= '0;
+      past_slot_valid  <= '0;
+      past_slot_listed <= '0;
+      past_port_ready  <= '0;
     end else begin
-      past_slot_valid <= slot_valid_q;
-      past_port_ready <= ~out_owned_o & ~out_closing_o & link_up_q;
+      past_slot_valid  <= slot_valid_q;
+      past_slot_listed <= slot_listed_q;
+      past_port_ready  <= ~out_owned_o & ~out_closing_o & link_up_i;
     end
   end
 
   // Ownership and list structure
-  logic owner_clash;
-  logic list_error;
+  // An entry whose slot left the list stays one cycle more, until compaction removes it.
+  logic                owner_clash;
+  logic                list_error;
+  logic [NumPorts-1:0] entry_listed;
 
   always_comb begin
     owner_clash = 1'b0;
-    list_error  = $countones(entry_valid) != $countones(slot_listed_q);
+    for (int unsigned position = 0; position < NumPorts; position++) begin
+      entry_listed[position] = entry_valid[position] && slot_listed_q[entry_input[position]];
+    end
+    list_error = $countones(entry_listed) != $countones(slot_listed_q);
     for (int unsigned first = 0; first < NumPorts; first++) begin
-      if (entry_valid[first]) begin
-        list_error |= !slot_valid_q[entry_input[first]] || !slot_listed_q[entry_input[first]];
+      if (entry_listed[first]) begin
+        list_error |= !slot_valid_q[entry_input[first]];
+      end else if (entry_valid[first]) begin
+        list_error |= !past_slot_listed[entry_input[first]];
       end
       for (int unsigned second = first + 1; second < NumPorts; second++) begin
         owner_clash |= out_owned_o[first] && out_owned_o[second] &&
