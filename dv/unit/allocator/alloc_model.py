@@ -81,6 +81,7 @@ class State:
     rsp_grant: tuple | None
     rsp_invalid: int
     late_promotion: bool | None  # None until the two readings of the promotion edge differ
+    up_sampled: int  # link state as the select stage sees it, one cycle old
 
 
 @dataclass
@@ -119,6 +120,7 @@ class AllocatorModel:
             rsp_grant=None,
             rsp_invalid=0,
             late_promotion=None,
+            up_sampled=0,
         )
         self.states = [base]
         self.cycle = 0
@@ -253,7 +255,9 @@ class AllocatorModel:
                 removed |= 1 << granted_input
 
             # SELECT STAGE
-            select_free = free & x.enable
+            # The choice uses the link state of the previous cycle. The grant stage above checks
+            # the current one, so a port that has just gone down is never granted.
+            select_free = s.up_sampled & x.enable & sum(1 << p for p in range(n) if s.own[p] == FREE)
             if granted_port is not None:
                 select_free &= ~(1 << granted_port)
             oldest_high = None
@@ -352,4 +356,5 @@ class AllocatorModel:
                         rsp_grant=grant,
                         rsp_invalid=invalid,
                         late_promotion=late,
+                        up_sampled=x.up,
                     )

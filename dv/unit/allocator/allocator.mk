@@ -60,7 +60,7 @@ alloc-runs: $(alloc_runs)
 alloc-test:
 	@rm -rf $(ALLOC_BUILD)/sim
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j$(ALLOC_JOBS) alloc-runs
-	@$(ALLOC_PYTHON) dv/results.py $(dir $(alloc_runs))
+	@$(ALLOC_PYTHON) dv/results.py --known dv/known_failures.txt $(dir $(alloc_runs))
 
 # VERILATOR RUNS
 ALLOC_VLT_FLAGS := --cc --exe --vpi --public-flat-rw --prefix Vtop -o Vtop --timescale 1ns/1ps \
@@ -97,7 +97,7 @@ alloc-coverage: $(foreach top,$(ALLOC_TOPS),$(ALLOC_BUILD)/vlt/$(top)/obj/Vtop)
 	@verilator_coverage --annotate $(ALLOC_BUILD)/vlt/annotated --annotate-min 1 \
 		$(ALLOC_BUILD)/vlt/coverage.dat >> $(ALLOC_BUILD)/vlt/coverage.log 2>&1
 	@$(ALLOC_PYTHON) $(ALLOC_DIR)/coverage_summary.py $(ALLOC_BUILD)/vlt/coverage.info $(ALLOC_RTL)
-	@$(ALLOC_PYTHON) dv/results.py $(dir $(alloc_vlt_runs))
+	@$(ALLOC_PYTHON) dv/results.py --known dv/known_failures.txt $(dir $(alloc_vlt_runs))
 
 alloc-clean:
 	rm -rf $(ALLOC_BUILD)

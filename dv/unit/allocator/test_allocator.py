@@ -520,7 +520,7 @@ async def test_one_grant_per_cycle(dut):
     start = bench.cycle
     await bench.idle(8)
     got = [(g[0] - start, g[1], g[2]) for g in bench.granted_since(start)]
-    assert got == [(2, 0, 1), (3, 2, 2), (4, 3, 3)], f"grants {got}"
+    assert got == [(3, 0, 1), (4, 2, 2), (5, 3, 3)], f"grants {got}"
     await bench.free_all()
     cycle, port = await bench.until_grant(1, 8)
     assert port == 1
@@ -592,7 +592,7 @@ async def test_withdraw_stages(dut):
     start = bench.cycle
     await bench.idle(10)
     got = [(g[0] - start, g[1], g[2]) for g in bench.granted_since(start)]
-    assert got == [(2, 3, 2)], f"withdraw in the list: grants {got}"
+    assert got == [(3, 3, 2)], f"withdraw in the list: grants {got}"
     bench.arm = 0
     await bench.free_all()
 
@@ -725,7 +725,7 @@ async def test_ownership(dut):
     bench.up = full
     start = bench.cycle
     cycle, port = await bench.until_grant(0, 6)
-    assert (cycle - start, port) == (2, 2), f"grant {cycle - start} cycles after link up"
+    assert (cycle - start, port) == (3, 2), f"grant {cycle - start} cycles after link up"
 
     # closing released by its own link loss path
     bench.close = 1 << 2
@@ -737,14 +737,14 @@ async def test_ownership(dut):
 
 @cocotb.test()
 async def test_link_race(dut):
-    """A link that falls in the select or grant cycle stops the grant, and its return is used at once."""
+    """A link that falls in the select or grant cycle stops the grant, and its return is used a cycle later."""
     bench = Bench(dut, watchdog=400)
     await bench.start()
     full = bench.full
     port = 2
 
     # cycles, counted from the load, in which the link is down, and the cycle the grant shows
-    cases = [((2, 3, 4), 7), ((3, 4, 5), 8), ((0, 1, 2, 3, 4), 7), ((1,), 4)]
+    cases = [((2, 3, 4), 8), ((3, 4, 5), 9), ((0, 1, 2, 3, 4), 8), ((1,), 5)]
     for down, expected in cases:
         bench.arm = 1 << 1
         start = bench.cycle
