@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import fnmatch
 import sys
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
@@ -47,10 +48,28 @@ def run_results(path):
     return outcomes
 
 
+def load_known(path):
+    known = {}
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        if line and not line.startswith("#"):
+            name, _, reason = line.partition(" ")
+            if not reason.strip():
+                sys.exit(f"{path}: known failure {name} has no reason")
+            known[name] = reason.strip()
+    return known
+
+
+def known_reason(name, known):
+    return next((reason for pattern, reason in known.items() if fnmatch.fnmatch(name, pattern)), None)
+
+
 def main():
     parser = argparse.ArgumentParser(description="Summarise cocotb results files.")
     parser.add_argument("paths", nargs="+", type=Path, help="run folders or results.xml files")
+    parser.add_argument("--known", type=Path, help="file of known failing tests, one name and reason a line")
     args = parser.parse_args()
+    known = load_known(args.known) if args.known else {}
 
     outcomes = []
     for path in args.paths:
@@ -59,8 +78,16 @@ def main():
             continue
         outcomes.extend(run_results(path))
 
+    # A known failing test is run and reported, but does not fail the suite.
+    outcomes = [(name, "known" if state == "failed" and known_reason(name, known) else state, detail)
+                for name, state, detail in outcomes]
     for name, state, detail in outcomes:
         print(f"{state.upper():8} {name}  {detail}")
+        if state == "known":
+            print(f"         known issue: {known_reason(name, known)}")
+    known_failed = sum(state == "known" for _, state, _ in outcomes)
+    if known_failed:
+        print(f"known issues: {known_failed} failing test(s), listed in {args.known}")
 
     passed = sum(state == "passed" for _, state, _ in outcomes)
     failed = sum(state == "failed" for _, state, _ in outcomes)

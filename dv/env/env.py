@@ -7,6 +7,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 
+from builds import build_options
 from links import LINKS, LinkBank, RxItem
 from model import EEP, RouterModel, Scoreboard, format_chars
 from model.wwk_model import TIMEOUT_LIMIT, TIMEOUT_PRESCALE
@@ -46,12 +47,14 @@ def at_risk(ports, **flags):
 
 
 class Env:
-    def __init__(self, dut, seed=1, watchdog=200_000, tmr=True, timecode=True):
+    def __init__(self, dut, seed=1, watchdog=200_000, tmr=None, timecode=None):
         self.dut = dut
         self.log = logging.getLogger("cocotb.env")
         self.log.setLevel(logging.INFO)
         self.rng = random.Random(seed)
-        self.model = RouterModel(tmr=tmr, timecode=timecode)
+        build = build_options()
+        self.model = RouterModel(tmr=build["tmr"] if tmr is None else tmr,
+                                 timecode=build["timecode"] if timecode is None else timecode)
         self.board = Scoreboard()
         self.retired = []  # scoreboards of traffic cut short by a reset
         self.bank = LinkBank(dut, self, random.Random(self.rng.getrandbits(32)))

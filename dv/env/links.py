@@ -318,7 +318,8 @@ class LinkBank:
             self._write("tc_valid_in", tc_valid)
 
     def _reset_cycle(self, ports):
-        if not self.in_reset:
+        entering = not self.in_reset
+        if entering:
             self._write("rst_n", 0)
             self.in_reset = True
             self.reset_done.clear()
@@ -354,6 +355,10 @@ class LinkBank:
         self._write("tc_valid_in", 0)
         self._write("link_err", 0)
 
+        # The cycle that asserts reset does not count, so even a one-cycle reset holds rst_n
+        # low for a whole clock period.
+        if entering:
+            return
         self.reset_left -= 1
         if not self.reset_left:
             self._write("rst_n", 1)

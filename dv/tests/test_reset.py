@@ -75,7 +75,8 @@ async def test_reset_first_cycle(dut):
 
         stats = await env.finish()
         assert stats["exact"] == 16, stats
-        assert env.tc_forwarded == 15 * (attempt + 1), env.tc_forwarded
+        expected_codes = 15 * (attempt + 1) if env.model.timecode else 0
+        assert env.tc_forwarded == expected_codes, env.tc_forwarded
         starts = sorted(item.start_cycle for _, _, _, item in env.rx_log[-16:])
         env.log.info("reset released in cycle %d, headers taken in cycles %d to %d",
                      released, starts[0], starts[-1])

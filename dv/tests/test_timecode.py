@@ -49,5 +49,6 @@ async def test_timecodes(dut):
     await env.read(TIMECODE)
     stats = await env.finish()
     env.log.info("%d time-codes forwarded and checked", env.tc_forwarded)
-    assert env.tc_forwarded > 500
+    # Without the distributor nothing may be forwarded, and any code seen fails in the env.
+    assert env.tc_forwarded > 500 if env.model.timecode else env.tc_forwarded == 0
     assert not stats.get("expected")

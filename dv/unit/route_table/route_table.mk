@@ -57,7 +57,7 @@ table-runs: $(table_runs)
 table-test:
 	@rm -rf $(TABLE_BUILD)/sim
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j$(TABLE_JOBS) table-runs
-	@$(TABLE_PYTHON) dv/results.py $(dir $(table_runs))
+	@$(TABLE_PYTHON) dv/results.py --known dv/known_failures.txt $(dir $(table_runs))
 
 # VERILATOR RUNS
 TABLE_VLT_FLAGS := --cc --exe --vpi --public-flat-rw --prefix Vtop -o Vtop --timescale 1ns/1ps \
@@ -91,7 +91,7 @@ table-coverage: $(TABLE_BUILD)/vlt/obj/Vtop
 	@verilator_coverage --annotate $(TABLE_BUILD)/vlt/annotated --annotate-min 1 \
 		$(TABLE_BUILD)/vlt/coverage.dat >> $(TABLE_BUILD)/vlt/coverage.log 2>&1
 	@$(TABLE_PYTHON) dv/unit/allocator/coverage_summary.py $(TABLE_BUILD)/vlt/coverage.info $(TABLE_COVERED)
-	@$(TABLE_PYTHON) dv/results.py $(dir $(table_vlt_runs))
+	@$(TABLE_PYTHON) dv/results.py --known dv/known_failures.txt $(dir $(table_vlt_runs))
 
 table-clean:
 	rm -rf $(TABLE_BUILD)
