@@ -8,5 +8,5 @@ SIM_VPI := $(shell cocotb-config --lib-name-path vpi icarus)
 # to the run of that module only.
 SIM_OPTS ?=
 
-# cocotb run: $(1) file list, $(2) top module, $(3) seed, $(4) options of the run
-sim_cocotb = $(SIM_EXE) sim --timescale 1ns/1ps -vpi $(SIM_VPI) -f $(1) --top $(2) --seed $(3) $(SIM_OPTS) $(4)
+# cocotb run: $(1) file list, $(2) top module, $(3) seed, $(4) options of the run, $(5) defines
+sim_cocotb = $(SIM_EXE) sim --timescale 1ns/1ps -vpi $(SIM_VPI) -f $(1) --top $(2) --seed $(3) $(addprefix -D ,$(5)) $(SIM_OPTS) $(4)
