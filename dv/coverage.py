@@ -1,0 +1,106 @@
+"""Line and branch coverage of the RTL from a merged Verilator coverage file."""
+
+import argparse
+import collections
+import fnmatch
+import pathlib
+import sys
+
+
+def parse_points(path):
+    points = collections.Counter()
+    covers = collections.Counter()
+    for line in pathlib.Path(path).read_text().splitlines():
+        if not line.startswith("C '"):
+            continue
+        key, _, count = line[3:].rpartition("' ")
+        fields = dict(part.split("\x02", 1) for part in key.split("\x01") if "\x02" in part)
+        kind = fields.get("t")
+        source = pathlib.Path(fields["f"])
+        if kind == "user":
+            covers[fields.get("o", "")] += int(count)
+            continue
+        if kind not in ("line", "branch") or source.parent.name != "rtl":
+            continue
+        point = (source.name, int(fields["l"]), fields.get("n", ""), kind, fields.get("o", ""))
+        points[point] += int(count)
+    return points, covers
+
+
+def load_waivers(path):
+    waivers = []
+    for number, line in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        where, _, reason = line.partition(" ")
+        file_name, _, lines = where.partition(":")
+        first, _, last = lines.partition("-")
+        if not reason.strip() or not first.isdigit():
+            sys.exit(f"{path}:{number}: expected FILE:LINE[-LINE] REASON")
+        waivers.append((file_name, int(first), int(last or first)))
+    return waivers
+
+
+def waived(point, waivers):
+    file_name, line = point[0], point[1]
+    return any(fnmatch.fnmatch(file_name, pattern) and first <= line <= last
+               for pattern, first, last in waivers)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("coverage")
+    parser.add_argument("--waivers", required=True)
+    parser.add_argument("--minimum", type=float, default=90.0)
+    parser.add_argument("--missed", type=int, default=40)
+    args = parser.parse_args()
+
+    points, covers = parse_points(args.coverage)
+    if not points:
+        sys.exit("no RTL line or branch points in the coverage file")
+    waivers = load_waivers(args.waivers)
+
+    totals = {kind: [0, 0] for kind in ("line", "branch")}
+    per_file = collections.defaultdict(lambda: {kind: [0, 0] for kind in ("line", "branch")})
+    missed = []
+    excluded = 0
+    for point, count in sorted(points.items()):
+        if waived(point, waivers):
+            excluded += 1
+            continue
+        kind = point[3]
+        for table in (totals, per_file[point[0]]):
+            table[kind][1] += 1
+            table[kind][0] += count > 0
+        if count == 0:
+            missed.append(point)
+
+    print(f"{'file':28} {'lines':>13} {'branches':>13}")
+    for file_name, table in sorted(per_file.items()):
+        cells = [f"{hit}/{total}" for hit, total in (table["line"], table["branch"])]
+        print(f"{file_name:28} {cells[0]:>13} {cells[1]:>13}")
+    print(f"excluded points: {excluded}")
+    for point in missed[:args.missed]:
+        print(f"  missed {point[3]:6} {point[0]}:{point[1]} {point[4]}")
+
+    failed = False
+    for kind, (hit, total) in totals.items():
+        percent = 100.0 * hit / total
+        verdict = "met" if percent >= args.minimum else "MISSED"
+        print(f"{kind} coverage {percent:.1f} % ({hit}/{total}), minimum {args.minimum:.0f} %: {verdict}")
+        failed |= percent < args.minimum
+
+    if not covers:
+        print("no cover points in the coverage file")
+        failed = True
+    for name, count in sorted(covers.items()):
+        print(f"cover {name:40} {count:>8}{'' if count else '  MISSED'}")
+    unhit = [name for name, count in covers.items() if not count]
+    print(f"cover points {len(covers) - len(unhit)}/{len(covers)} hit")
+    failed |= bool(unhit)
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
