@@ -3,6 +3,7 @@
 BUILD ?= build
 RTL_F := rtl/wwk_router.f
 TOP := wwk_router
+PYTHON ?= python3
 
 # Four shipped builds: default, TMR removed, time-codes removed, both removed
 BUILDS := default notmr notc notmr_notc
@@ -14,11 +15,17 @@ DEFINES_notmr_notc := WWK_TMR_OFF WWK_TIMECODE_OFF
 RTL_FILES := $(shell cat $(RTL_F))
 
 include tools/tools.mk
--include dv/dv.mk
+include dv/dv.mk
+include dv/unit/allocator/allocator.mk
+include dv/unit/route_table/route_table.mk
+include formal/formal.mk
+include dv/mutants/mutants.mk
 
-.PHONY: all lint lint-verilator lint-slang elab ci clean
+.PHONY: all ci lint lint-verilator lint-slang elab test test-units test-model coverage formal clean
 
-all: lint elab test
+all: ci
+
+ci: lint elab test coverage formal mutants
 
 # LINT
 lint: lint-verilator lint-slang
@@ -39,7 +46,20 @@ $(BUILD)/lint/slang-%: $(RTL_FILES)
 # ELABORATION
 elab: $(addprefix $(BUILD)/elab/,$(BUILDS))
 
-ci: lint elab test
+# TESTS
+test: test-top test-notmr test-notc test-units test-model
+
+test-units: alloc-test table-test
+
+test-model:
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
+
+# COVERAGE
+coverage: test-verilator
+	$(PYTHON) dv/coverage.py $(DV_VLT_DIR)/coverage.dat --waivers dv/coverage_waivers.txt
+
+# FORMAL
+formal: formal-allocator
 
 clean:
 	rm -rf $(BUILD)
