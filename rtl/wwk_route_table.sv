@@ -78,8 +78,8 @@ module wwk_route_table #(
   // CONTROL STATE
   index_t     clear_index_q;
   index_t     clear_index_d;
-  wait_t      wait_count_q;
-  wait_t      wait_count_d;
+  wait_t      config_age_q;
+  wait_t      config_age_d;
   access_t    access_q;
   access_t    access_d;
   answer_t    answer_q;
@@ -140,38 +140,51 @@ module wwk_route_table #(
   assign scrub_due   = scrub_period_i != '0 && scrub_timer_q[PeriodW-1:1] == '0;
 
   // RAM SLOT
-  // Order: clear, lookup, configuration access, scrub write-back, scrub read. A waiting
-  // non-lookup access that has reached WaitLimit takes one slot ahead of the lookups.
-  logic   config_pending;
-  logic   writeback_pending;
-  logic   scrub_read_pending;
-  logic   scrub_pending;
-  logic   other_pending;
-  logic   other_urgent;
-  logic   lookup_go;
-  logic   config_go;
-  logic   config_write_go;
-  logic   writeback_go;
-  logic   scrub_read_go;
-  logic   scrub_hit;
-  logic   ram_ce;
-  logic   ram_we;
-  index_t ram_addr;
-  word_t  ram_wdata;
-  word_t  ram_rdata;
-  word_t  writeback_word_q;
+  // Order: clear, lookup, configuration access, scrub write-back, scrub read. A non-lookup
+  // access that has waited WaitLimit cycles takes the slot ahead of the lookups.
+  wait_t   writeback_age_q;
+  wait_t   writeback_age_d;
+  wait_t   scrub_age_q;
+  wait_t   scrub_age_d;
+  decode_t decoded;
+  logic    config_pending;
+  logic    writeback_pending;
+  logic    scrub_read_pending;
+  logic    config_urgent;
+  logic    writeback_urgent;
+  logic    scrub_urgent;
+  logic    other_urgent;
+  logic    lookup_go;
+  logic    config_go;
+  logic    config_write_go;
+  logic    writeback_go;
+  logic    scrub_read_go;
+  logic    scrub_hit;
 
   assign config_pending = cfg_req_i.valid && !access_q.cfg && !answer_q.cfg;
   assign writeback_pending = writeback_q.pending;
-  assign scrub_read_pending = scrub_due && !writeback_q.pending && !access_q.scrub;
-  assign scrub_pending = writeback_pending || scrub_read_pending;
-  assign other_pending = config_pending || scrub_pending;
-  assign other_urgent = wait_count_q >= wait_t'(WaitLimit);
 
-  assign lookup_go = ready_o && lookup_any && !(other_pending && other_urgent);
-  assign config_go = ready_o && config_pending && !lookup_go;
-  assign writeback_go = ready_o && writeback_pending && !lookup_go && !config_pending;
-  assign scrub_read_go = ready_o && scrub_read_pending && !lookup_go && !config_pending;
+  // A scrub read may follow the previous one while that one is still in the decoder. A
+  // single-bit error there holds it back, because the write-back needs the holding register.
+  assign scrub_read_pending = scrub_due && !writeback_q.pending &&
+      !(access_q.scrub && decoded.single_error);
+
+  // The decoder is kept out of the lookup grant. An aged scrub read cannot meet a scrub read in
+  // flight, because its age restarts at every read. With a scrub period of 1 the read ages one
+  // cycle before the write-back it waits for, and then lends its age to that write-back.
+  assign config_urgent = config_pending && config_age_q >= wait_t'(WaitLimit);
+  assign writeback_urgent = writeback_q.pending &&
+      (writeback_age_q >= wait_t'(WaitLimit) || scrub_age_q >= wait_t'(WaitLimit));
+  assign scrub_urgent = scrub_due && !writeback_q.pending && !access_q.scrub &&
+      scrub_age_q >= wait_t'(WaitLimit);
+  assign other_urgent = config_urgent || writeback_urgent || scrub_urgent;
+
+  assign lookup_go = ready_o && lookup_any && !other_urgent;
+  assign config_go = ready_o && config_pending && (config_urgent || !lookup_any);
+  assign writeback_go = ready_o && writeback_pending && (writeback_urgent || !lookup_any) &&
+      !config_go;
+  assign scrub_read_go = ready_o && scrub_read_pending && (scrub_urgent || !lookup_any) &&
+      !config_go && !writeback_go;
 
   assign lookup_gnt_o = lookup_go ? lookup_pick : '0;
 
@@ -179,6 +192,14 @@ module wwk_route_table #(
   // the write-back. Otherwise the old entry would overwrite the new one.
   assign config_write_go = config_go && cfg_req_i.write;
   assign scrub_hit = config_write_go && cfg_req_i.index == writeback_q.index;
+
+  // RAM PORT
+  logic   ram_ce;
+  logic   ram_we;
+  index_t ram_addr;
+  word_t  ram_wdata;
+  word_t  ram_rdata;
+  word_t  writeback_word_q;
 
   always_comb begin
     ram_ce   = 1'b1;
@@ -201,9 +222,8 @@ module wwk_route_table #(
     end
   end
 
-  // Write data does not wait for the slot decision, which keeps the lookup requests and the
-  // scrub timer out of the encoder's path. Only the clear, a configuration write or a pending
-  // write-back can write in a cycle, and each finds its word here.
+  // The encoder works on the configuration request before the slot is decided, and the slot
+  // only selects between its output, the clear word and the write-back word.
   //
   // The write-back stores the code word corrected at the scrub read, not a new encoding of its
   // data. An upset of the holding register then reaches the RAM as one more correctable error,
@@ -212,7 +232,7 @@ module wwk_route_table #(
     ram_wdata = wwk_secded_pkg::encode(cfg_req_i.entry);
     if (clearing) begin
       ram_wdata = ClearWord;
-    end else if (writeback_q.pending && !config_pending) begin
+    end else if (writeback_go) begin
       ram_wdata = writeback_word_q;
     end
   end
@@ -230,26 +250,22 @@ module wwk_route_table #(
   );
 
   // CORRECTION
-  decode_t decoded;
-  logic    access_read;
+  logic access_read;
 
   assign decoded = wwk_secded_pkg::decode(ram_rdata);
   assign access_read = access_q.lookup || access_q.scrub || (access_q.cfg && !cfg_req_i.write);
 
   // NEXT STATE
+  function automatic wait_t next_age(wait_t age, logic waiting);
+    return waiting ? age + wait_t'(age < wait_t'(WaitLimit)) : '0;
+  endfunction
+
   always_comb begin
     clear_index_d = clear_index_q + index_t'(clearing);
 
-    // The count keeps running across a configuration access while scrub work waits, so the
-    // scrubber gets the next urgent slot.
-    wait_count_d  = '0;
-    if (ready_o && other_pending && !writeback_go && !scrub_read_go) begin
-      if (config_go) begin
-        wait_count_d = scrub_pending ? wait_count_q : '0;
-      end else begin
-        wait_count_d = wait_count_q + 1'b1;
-      end
-    end
+    config_age_d = next_age(config_age_q, ready_o && config_pending && !config_go);
+    writeback_age_d = next_age(writeback_age_q, writeback_q.pending && !writeback_go && !scrub_hit);
+    scrub_age_d = next_age(scrub_age_q, ready_o && scrub_due && !scrub_read_go);
 
     access_d = '{lookup: lookup_go, cfg: config_go, scrub: scrub_read_go, port: pick_port};
     answer_d = '{
@@ -308,21 +324,27 @@ module wwk_route_table #(
   end
 
   // UNPROTECTED POINTERS
+  // The write-back and scrub read ages are not triplicated, like the scrub pointer and timer,
+  // because an upset only moves one scrub access by up to WaitLimit cycles.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rotate_q      <= '0;
-      scrub_index_q <= '0;
-      scrub_timer_q <= '0;
+      rotate_q        <= '0;
+      scrub_index_q   <= '0;
+      scrub_timer_q   <= '0;
+      writeback_age_q <= '0;
+      scrub_age_q     <= '0;
     end else begin
-      rotate_q      <= rotate_d;
-      scrub_index_q <= scrub_index_d;
-      scrub_timer_q <= scrub_timer_d;
+      rotate_q        <= rotate_d;
+      scrub_index_q   <= scrub_index_d;
+      scrub_timer_q   <= scrub_timer_d;
+      writeback_age_q <= writeback_age_d;
+      scrub_age_q     <= scrub_age_d;
     end
   end
 
   // CONTROL REGISTERS
   logic [2:0] clear_err;
-  logic [2:0] wait_err;
+  logic [2:0] config_age_err;
   logic [2:0] access_err;
   logic [2:0] answer_err;
   logic [2:0] writeback_err;
@@ -341,12 +363,12 @@ module wwk_route_table #(
   wwk_tmr_reg #(
       .Width    (WaitW),
       .TmrEnable(Cfg.TmrEnable)
-  ) u_wait_count (
+  ) u_config_age (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .d_i   (wait_count_d),
-      .q_o   (wait_count_q),
-      .err_o (wait_err)
+      .d_i   (config_age_d),
+      .q_o   (config_age_q),
+      .err_o (config_age_err)
   );
 
   wwk_tmr_reg #(
@@ -382,7 +404,7 @@ module wwk_route_table #(
       .err_o (writeback_err)
   );
 
-  assign tmr_err_o = clear_err | wait_err | access_err | answer_err | writeback_err;
+  assign tmr_err_o = clear_err | config_age_err | access_err | answer_err | writeback_err;
 
   // RESPONSES
   // The request is held until its response, so its write bit still tells a write from a read.
@@ -410,9 +432,8 @@ module wwk_route_table #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // Scrub work waits at most WaitLimit lookup cycles plus one configuration access in every
-  // four cycles, which stays below twice the limit.
-  localparam int unsigned ScrubBound = 2 * WaitLimit;
+  // A scrub access can yield to the accesses that aged with it, two cycles at most.
+  localparam int unsigned ScrubBound = WaitLimit + 2;
 
   logic config_waiting;
   logic other_write;
@@ -488,12 +509,37 @@ module wwk_route_table #(
       ready_o && lookup_any && !other_urgent |-> lookup_go)
   else $error("lookup held off by an access that has not waited its limit");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ready_o && other_pending && other_urgent |-> !lookup_go)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) other_urgent |-> !lookup_go)
   else $error("lookup taken ahead of an access that waited its limit");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_count_q <= wait_t'(WaitLimit))
-  else $error("wait counter beyond its limit");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lookup_any && config_go |-> config_age_q >= wait_t'(WaitLimit))
+  else $error("configuration access ahead of the lookups after %0d cycles", config_age_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lookup_any && writeback_go |->
+      writeback_age_q >= wait_t'(WaitLimit) || scrub_age_q >= wait_t'(WaitLimit))
+  else $error("scrub write-back ahead of the lookups after %0d cycles", writeback_age_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lookup_any && scrub_read_go |-> scrub_age_q >= wait_t'(WaitLimit))
+  else $error("scrub read ahead of the lookups after %0d cycles", scrub_age_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_o && config_urgent |-> config_go)
+  else $error("aged configuration access not served");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ready_o && writeback_urgent |-> writeback_go || config_go)
+  else $error("aged scrub write-back not served");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ready_o && scrub_urgent |-> scrub_read_go || config_go)
+  else $error("aged scrub read not served");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      config_age_q <= wait_t'(WaitLimit) && writeback_age_q <= wait_t'(WaitLimit) &&
+      scrub_age_q <= wait_t'(WaitLimit))
+  else $error("wait age beyond its limit");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ready_o && config_pending |-> ##[0:WaitLimit] config_go)
@@ -507,7 +553,7 @@ module wwk_route_table #(
   else $error("configuration access not answered within %0d cycles", WaitLimit + 2);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ready_o && scrub_read_pending |-> ##[0:ScrubBound] scrub_read_go || !scrub_due)
+      ready_o && scrub_due |-> ##[0:ScrubBound] scrub_read_go || !scrub_due)
   else $error("scrub read waited more than %0d cycles", ScrubBound);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -527,7 +573,8 @@ module wwk_route_table #(
 
   // Scrub read and write-back
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      scrub_read_go |-> ram_addr <= index_t'(ScrubLast) && !writeback_q.pending && !access_q.scrub)
+      scrub_read_go |-> ram_addr <= index_t'(ScrubLast) && !writeback_q.pending &&
+      !(access_q.scrub && decoded.single_error))
   else $error("scrub read of word %0d with scrub work outstanding", ram_addr);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -547,7 +594,7 @@ module wwk_route_table #(
   else $error("write-back kept after a configuration write to word %0d", $past(cfg_req_i.index));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      access_q.scrub || writeback_q.pending |=> $stable(writeback_q.index))
+      access_q.scrub && decoded.single_error || writeback_q.pending |=> $stable(writeback_q.index))
   else $error("write-back index changed while scrub work was outstanding");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
