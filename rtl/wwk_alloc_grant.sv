@@ -12,10 +12,12 @@ module wwk_alloc_grant #(
     input  logic [NumPorts-1:0]            select_candidates_i,
     input  logic [NumPorts-1:0]            slot_valid_i,
     // PORT STATE
+    input  logic [NumPorts-1:0]            link_sampled_i,       // link state of the previous cycle
     input  logic [NumPorts-1:0]            link_up_i,
     input  logic [NumPorts-1:0]            out_release_i,
     input  logic [NumPorts-1:0]            out_close_i,
     // GRANT
+    output logic                           attempt_o,            // grant before the live link check
     output logic                           grant_o,
     output logic [   PortW-1:0]            grant_port_o,
     output logic [NumPorts-1:0]            grant_onehot_o,       // zero without a grant
@@ -50,8 +52,13 @@ module wwk_alloc_grant #(
   // the selection and was not the port granted in that cycle. Only a grant takes a free port,
   // so the candidate is still free and just its link is checked again. This keeps the
   // ownership registers off the grant path.
+  //
+  // The port is chosen by the sampled link state, and the live link only qualifies the grant,
+  // so the codec pins reach the ownership registers through one gate and never the select
+  // stage. A choice whose link has just gone down grants nothing, and the request is selected
+  // again in the next cycle.
   assign free_o    = ~owned_q & ~closing_q;
-  assign available = select_candidates_i & link_up_i;
+  assign available = select_candidates_i & link_sampled_i;
 
   always_comb begin
     slot_valid_range = '0;
@@ -73,7 +80,8 @@ module wwk_alloc_grant #(
 
   // The one-hot choice is zero when no port is found, so the grant qualifier needs only the
   // early terms and the select stage sees the taken port sooner.
-  assign grant_o        = select_valid_i & slot_still_valid & port_found;
+  assign attempt_o      = select_valid_i & slot_still_valid & port_found;
+  assign grant_o        = attempt_o & |(port_onehot & link_up_i);
   assign grant_onehot_o = (select_valid_i & slot_still_valid) ? port_onehot : '0;
 
   // ROTATION WINDOW

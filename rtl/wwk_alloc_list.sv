@@ -11,6 +11,7 @@ module wwk_alloc_list #(
     input  logic [NumPorts-1:0]               high_i,
     input  logic [NumPorts-1:0]               drop_i,
     input  logic                              grant_i,
+    input  logic                              grant_stopped_i,      // live link stopped the grant
     input  logic [NumPorts-1:0][NumPorts-1:0] masks_i,
     // PORTS
     input  logic [NumPorts-1:0]               port_ready_i,         // free, up and enabled
@@ -119,7 +120,10 @@ module wwk_alloc_list #(
     select_candidates_d = chosen_reach & ~port_taken_i;
   end
 
-  assign select_valid_d = any_found;
+  // A grant stopped by the live link leaves its entry out of this selection, so a younger
+  // request could take a port the older one lists. Nothing is selected in that cycle, and
+  // the older entry is searched again in the next.
+  assign select_valid_d = any_found & ~grant_stopped_i;
 
   wwk_tmr_reg #(
       .Width    (SelectW),

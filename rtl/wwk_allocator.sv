@@ -65,6 +65,7 @@ module wwk_allocator #(
   logic [  NumPorts-1:0]               entry_valid;
   logic [  NumPorts-1:0][   PortW-1:0] entry_input;
   logic                                grant;
+  logic                                grant_attempt;
   logic [     PortW-1:0]               grant_port;
   logic [  NumPorts-1:0]               grant_onehot;
   logic [  NumPorts-1:0]               port_free;
@@ -222,9 +223,9 @@ module wwk_allocator #(
   end
 
   // LINK STATE
-  // The select stage reads link state sampled on entry, which keeps the codec pins off its path.
-  // The grant stage still checks the pins, so a port whose link has just gone down is never
-  // granted, and a port whose link returns is chosen from the next cycle.
+  // The select stage and the port choice read link state sampled on entry, which keeps the
+  // codec pins off their paths. The grant stage still checks the pins, so a port whose link has
+  // just gone down is never granted, and a port whose link returns is chosen from the next cycle.
   wwk_tmr_reg #(
       .Width    (NumPorts),
       .TmrEnable(Cfg.TmrEnable)
@@ -248,7 +249,8 @@ module wwk_allocator #(
       .listed_i           (slot_listed_q),
       .high_i             (slot_high_q),
       .drop_i             (drop),
-      .grant_i            (grant),
+      .grant_i            (grant_attempt),
+      .grant_stopped_i    (grant_attempt & ~grant),
       .masks_i            (slot_mask_q),
       .port_ready_i       (port_ready),
       .port_taken_i       (grant_onehot),
@@ -272,9 +274,11 @@ module wwk_allocator #(
       .select_input_i     (select_input),
       .select_candidates_i(select_candidates),
       .slot_valid_i       (slot_valid_q),
+      .link_sampled_i     (link_up_q),
       .link_up_i          (link_up_i),
       .out_release_i      (out_release_i),
       .out_close_i        (out_close_i),
+      .attempt_o          (grant_attempt),
       .grant_o            (grant),
       .grant_port_o       (grant_port),
       .grant_onehot_o     (grant_onehot),
