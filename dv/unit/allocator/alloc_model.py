@@ -218,20 +218,27 @@ class AllocatorModel:
         free = x.up & sum(1 << p for p in range(n) if s.own[p] == FREE)
 
         # GRANT STAGE
-        grant_options = [None]
+        # The port is chosen by the link state of the previous cycle, and the current link
+        # state only lets the grant go ahead, so a choice that has just gone down grants nothing.
+        grant_options = [(None, None)]
+        own_free = sum(1 << p for p in range(n) if s.own[p] == FREE)
         if s.select is not None:
             chosen, candidate = s.select
             if s.valid >> chosen & 1:
-                available = candidate & free
+                available = candidate & s.up_sampled & own_free
                 if available:
                     if s.last is None:
-                        grant_options = [(chosen, p) for p in bits(available)]
+                        ports = list(bits(available))
                     else:
-                        grant_options = [(chosen, first_from(available, (s.last + 1) % n, n))]
+                        ports = [first_from(available, (s.last + 1) % n, n)]
+                    grant_options = [((chosen, p), (chosen, p) if x.up >> p & 1 else None) for p in ports]
 
-        for grant in grant_options:
+        for attempt, grant in grant_options:
             granted_input = None if grant is None else grant[0]
             granted_port = None if grant is None else grant[1]
+            # the select stage leaves out the attempted entry and port even when the live link stopped the grant
+            attempted_input = None if attempt is None else attempt[0]
+            attempted_port = None if attempt is None else attempt[1]
 
             # REMOVALS
             withdrawn = x.withdraw & s.valid
@@ -257,13 +264,13 @@ class AllocatorModel:
             # SELECT STAGE
             # The choice uses the link state of the previous cycle. The grant stage above checks
             # the current one, so a port that has just gone down is never granted.
-            select_free = s.up_sampled & x.enable & sum(1 << p for p in range(n) if s.own[p] == FREE)
-            if granted_port is not None:
-                select_free &= ~(1 << granted_port)
+            select_free = s.up_sampled & x.enable & own_free
+            if attempted_port is not None:
+                select_free &= ~(1 << attempted_port)
             oldest_high = None
             oldest_any = None
             for i in s.order:
-                if removed >> i & 1:
+                if removed >> i & 1 or i == attempted_input:
                     continue
                 candidate = s.mask[i] & select_free
                 if not candidate:
@@ -273,6 +280,8 @@ class AllocatorModel:
                 if s.high >> i & 1 and oldest_high is None:
                     oldest_high = (i, candidate)
             select = oldest_high if oldest_high is not None else oldest_any
+            if attempt is not None and grant is None:
+                select = None  # a stopped grant selects nothing, so no younger request passes the older
 
             # INTAKE
             waiting = [i for i in range(n) if s.valid >> i & 1 and x.arm >> i & 1 and i not in s.order]

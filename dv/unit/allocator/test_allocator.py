@@ -381,7 +381,8 @@ class Traffic:
                     owner.owns = None
                     owner.busy_until = cycle + rng.randint(1, 6)
                     self.abandon(p, cycle)
-            elif out.state == CLOSING:
+            elif out.state == CLOSING and not bench.close >> p & 1:
+                # a close given in this same cycle is released at the earliest in the next
                 if cycle >= out.end or not bench.up >> p & 1:
                     bench.release |= 1 << p
                     out.state, out.owner = FREE, None
