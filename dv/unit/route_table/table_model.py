@@ -390,8 +390,9 @@ class TableModel:
             request = config.request
             matches = write == request.write and index == request.index
             aged = self.cycle - config.start >= WAIT_LIMIT
-            stepping = seen.lookup_valid and sum(self.ram_trace) >= WAIT_LIMIT
-            if matches and (aged or stepping or not seen.lookup_valid):
+            # Each waiting access ages on its own, so only an aged configuration access steps
+            # over the lookups; a matching access that is not aged is an aged scrub access.
+            if matches and (aged or not seen.lookup_valid):
                 return self._config_access(write, index, data)
             if aged or not seen.lookup_valid:
                 self.fail(f"{'write' if write else 'read'} of word {index} went ahead of the waiting "

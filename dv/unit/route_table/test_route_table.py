@@ -647,7 +647,12 @@ async def test_wait_bound_under_lookups(dut):
         if not bench.config_queue and bench.config is None:
             bench.submit(rng.random() < 0.5, rng.choice(written), random_entry(rng))
         if cycle % 300 == 0:
-            bench.flip(rng.choice(written), flip_mask(rng, 1))
+            # at most two flipped bits a word, as SECDED only promises to detect two
+            index = rng.choice(written)
+            word = bench.model.words[index]
+            pending = sum(popcount(bits) for where, bits in bench.flips if where == index)
+            if word is not None and popcount(word.noise) + pending < 2:
+                bench.flip(index, flip_mask(rng, 1))
         await bench.step()
     waits = [result["access"] - result["start"] for result in bench.config_results]
     bench.log.info(f"configuration waits {min(waits)} to {max(waits)} cycles over {len(waits)} accesses")
