@@ -5,7 +5,7 @@ from collections import deque
 import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import HierarchyArrayObject, HierarchyObject
-from cocotb.triggers import FallingEdge, ReadOnly
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
 from cocotb.types import Logic
 
 from table_model import (
@@ -957,3 +957,39 @@ async def test_random_mix(dut):
                  "scrub_corrected", "writebacks", "reset_cycles"):
         assert stats.get(name, 0) > 0, f"random run never reached {name}: {stats}"
     await bench.finish()
+
+
+# UNPROTECTED POINTERS
+@cocotb.test()
+async def test_pointer_upsets(dut):
+    """An upset scrub or round-robin pointer out of range is used as 0 and the table goes on."""
+    rng = rng_for("pointer_upsets")
+    bench = Bench(dut, watchdog=12000)
+    await bench.start(scrub_period=2)
+    headers = [FIRST_LOGICAL + index for index in range(LOOKUP_WORDS)]
+    table = bench.dut.u_table
+    reads = bench.model.scrub_reads
+
+    for scrub_value, rotate_value in ((250, 31), (223, 17), (255, 24)):
+        await bench.run(60)
+        # No port shows the two pointers, so they are reached by name, just after the read-only
+        # phase in which the bench samples and well before the next rising edge.
+        await Timer(1, unit="ps")
+        table.scrub_index_q.value = scrub_value
+        table.rotate_q.value = rotate_value
+        bench.model.scrub_index = None
+        count = len(reads)
+        await bench.until(lambda: len(reads) > count, 400, "a scrub read after the upset")
+        # The read due at the upset may already have taken word 0 before the bench saw it, so the
+        # first read seen is word 0 or word 1, and never a word past the table.
+        assert reads[count][1] <= 1, f"scrub pointer {scrub_value}: reads {reads[count - 3:count + 3]}"
+
+        # every port keeps asking, so a stuck round-robin search would stop the lookups
+        before = bench.model.stats.get("lookups", 0)
+        for _ in range(200):
+            await saturate(bench, rng, headers)
+            await bench.step()
+        assert bench.model.stats.get("lookups", 0) - before > 150, bench.model.stats
+
+    await bench.finish()
+    assert not bench.model.late, bench.model.late[:3]
