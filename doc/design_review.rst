@@ -1,0 +1,136 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the requirements and the
+plan. They worked concrete cases through it and reported faults they could show. A second
+reading of the plan added the cases R-1 to R-5. Each row gives the failing case, its severity,
+the fix and the test or run that covers it. Test names are cocotb test functions under
+``dv/tests`` unless another bench is named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 30 22
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-1
+     - High
+     - Input 3 forwards a packet to a slow output 5 while the next packet's path-7 header is
+       decoded. Granting port 7 at once gave input 3 two outputs, and the tail of the first
+       packet could go to port 7.
+     - The next request joins the wait list only after the previous end marker has left the
+       input. Decode and lookup still overlap. The crossbar writes an output only from its owner.
+     - ``test_dr1_back_to_back``, top-level assertion that an input owns at most one output
+   * - DR-2
+     - High
+     - Input 3 times out while codec 5 holds ready low. The output stayed owned by input 3, so
+       its next pop could land where the EEP belonged.
+     - Abandon makes the output closing in the same cycle. It writes EEP when it has room and
+       is released then.
+     - ``test_dr2_timeout_with_queued_packet``, ``test_timeout_ready_low``
+   * - DR-3
+     - High
+     - Output 5 holds the tail of a finished packet when its link drops. Without a flush the far
+       end sees a stray packet; with "drop until end marker" the next packet was eaten whole.
+     - On link loss the output always flushes. It drops characters only if it is owned at that
+       moment, until the owner's end marker. A closing output drops its EEP and is released.
+     - ``test_dr3_stale_tail``, ``test_dr3_owned``, ``test_dr3_closing``,
+       ``test_output_link_loss``
+   * - DR-4
+     - High
+     - Port 5 disabled, a path-5 packet arrives (or a cleared table entry, or a command that
+       disables its own reply port). The request waited for ever with the timeout off.
+     - The effective mask is the mask AND the enables, without port 0 for replies. An empty mask
+       is an invalid destination. A disable that empties a waiting mask withdraws the request.
+     - ``test_disabled_ports`` (also a command that disables its own reply port),
+       ``test_disable_while_waiting``
+   * - DR-5
+     - High
+     - A timeout withdrew input 3 in the cycle the select stage registered it, and the grant
+       stage still granted a port to a discarded packet. A list position in the select register
+       moved the grant to another input under compaction.
+     - The select stage registers the input index. The grant stage grants only a slot still
+       valid. Withdrawn entries are excluded from selection. No withdrawal or new lookup while a
+       lookup is in flight.
+     - ``test_dr5_timeouts_on_one_tick``, ``test_grant_race``, allocator bench
+       ``test_withdraw_stages``, allocator assertions
+   * - DR-6
+     - Medium
+     - Inputs 1 and 2 send back-to-back high-priority packets to port 5 and input 3 a
+       low-priority one, which was never granted.
+     - Aging promotes waiting low-priority requests (see R-3).
+     - ``test_dr6_low_priority_not_starved``, ``test_low_priority_bound``, allocator bench
+       ``test_aging``
+   * - DR-7
+     - Medium
+     - A scrub read or a configuration table access pushed an idle-router lookup back a cycle,
+       giving 9 cycles to the first character.
+     - Lookups have first call on the RAM. Other accesses that waited 16 cycles go first once. A
+       lookup racing a write gets the whole old or the whole new entry.
+     - ``test_latency``, ``test_table_write_race``, routing table bench
+       ``test_idle_lookup_not_delayed`` and ``test_wait_bound_under_lookups``
+   * - DR-8
+     - Medium
+     - The plan's list of protected bits came to about 1,050 bits, so TMR would add about 28 %.
+     - Slot masks use parity with re-request, fairness pointers are not triplicated, state held
+       twice is held once, and the specification keeps a table of protected bits per unit.
+     - ``make synth`` cell report, ``test_upset`` slot-mask flip
+   * - DR-9
+     - Low
+     - After a grant of port 5 the select stage still saw port 5 free and chose a request that
+       could only use it, wasting the next grant cycle.
+     - The port being granted is masked out of the select stage's free vector.
+     - ``test_dr9_distinct_ports``, allocator bench ``test_one_grant_per_cycle``
+   * - DR-10
+     - Low
+     - Last count 5, and in one cycle port 2 presents 9 and port 6 presents 6. Taking the lowest
+       port dropped the in-sequence code.
+     - Every code presented is compared. The lowest-numbered in-sequence code is forwarded.
+     - ``test_timecodes``
+   * - DR-11
+     - Low
+     - The plan quoted about 3 idle cycles between an input's packets. At full rate with a
+       4-entry buffer it is 4.
+     - Figure corrected. About 97 % is expected for 0 to 300 byte packets.
+     - ``test_group_busy``
+   * - R-1
+     - High
+     - An upset clears the flag of a buffered EOP. The receive side has already paired the next
+       header with the next packet, so every later packet of the input leaves with its
+       predecessor's header.
+     - The flag bit of every input and output buffer entry is triplicated.
+     - ``test_upset`` (sweep over the flag replicas of an input and an output buffer)
+   * - R-2
+     - High
+     - A port disable or a slot parity failure meets the grant of the same request. The input
+       discarded its packet while owning the output, which then stayed owned until reset.
+     - A grant wins over every removal of the same slot in the same cycle, and the packet is
+       forwarded normally.
+     - allocator bench ``test_disable_invalid`` (disable in the grant cycle),
+       ``test_slot_mask_upset_races`` (mask upsets around the grant), allocator assertions
+   * - R-3
+     - Medium
+     - The oldest low-priority request waits for a down port, so the aging count never moves,
+       and a second low-priority request is starved by high-priority traffic.
+     - Grants to high-priority requests are counted while any low-priority request waits. At
+       the limit every waiting low-priority request is promoted, keeping its age.
+     - ``test_low_priority_bound``, allocator bench ``test_aging``, formal grant bound
+   * - R-4
+     - Medium
+     - A link-error pulse with the link still up cut a packet on the wire and then let the next
+       packet join it into one good packet at the far end.
+     - The interface states that a link-error pulse is followed by link-up low, so the codec
+       restarts the link. The router treats the pulse as a link loss. The top level asserts
+       the rule and the codec model follows it.
+     - top-level assertion, ``test_links_under_traffic``
+   * - R-5
+     - Low
+     - An upset of an unprotected pointer takes it out of range (a scrub index above 223, a
+       rotation pointer above 16), so the scrubber reads unwritten words or a search never
+       advances.
+     - The table's pointers are treated as 0 when out of range. The allocator's rotation
+       pointers are held as port masks, for which every value is legal.
+     - routing table bench ``test_pointer_upsets``
