@@ -1,0 +1,85 @@
+Verification plan
+=================
+
+The router is verified against one transaction-level Python model (``dv/model``), written
+from the interface specification by engineers who had not read the RTL. A cocotb testbench
+drives a codec model at every link port and an APB agent, behind a small harness
+(``dv/tb/wwk_tb.sv``). The scoreboard checks that every packet leaves exactly once, on a port
+of its effective mask, byte for byte as the model predicts, and in order among packets of one
+input to one output. The RTL carries concurrent assertions at the end of every module, and a
+failed assertion fails the run.
+
+The same tests run on the team simulator (``make test``) and on Verilator
+(``make test-verilator``), which measures line and branch coverage. Every test has a cycle
+watchdog and a fixed seed.
+
+Top-level tests
+---------------
+
+=========================  ==================================================================
+Module                     Checks
+=========================  ==================================================================
+test_path                  use case 1: random packets of 0 to 300 bytes behind chains of path
+                           headers on all 16 inputs, random backpressure and gaps
+test_logical               logical addresses with and without deletion, both priorities,
+                           masks with port 0, a table write racing a lookup of the same entry
+test_groups                use case 2: overlapping groups, links dropping and returning,
+                           mixed priorities
+test_corners               header then EOP, invalid and empty packets, disabled ports, link
+                           loss mid-packet on either side, disable of a waiting request
+test_timeout               timeout with tx ready held low, timeout before the grant
+test_review                design-review cases DR-1, DR-2, DR-3, DR-5, DR-6, DR-9
+test_reset                 reset in mid-traffic, a transfer in the first cycle after reset,
+                           random start state
+test_perf                  latency, permutation throughput and group busy figures
+test_registers             reset values and access rules of the register map
+test_commands              use case 4: command packets, every status and drop case
+test_timecode              use case 5 and DR-10
+test_upset                 use case 3: single upsets of TMR replicas under traffic, the
+                           buffer flag sweep, slot-mask parity re-request
+test_stress                random link drops and short timeouts under traffic
+=========================  ==================================================================
+
+Unit benches
+------------
+
+The allocator (``dv/unit/allocator``) and the routing table (``dv/unit/route_table``) have
+benches of their own, each with an independent Python reference of the unit's rules. The
+allocator is also proved at four ports with SymbiYosys (``formal/allocator``).
+
+Measured targets
+----------------
+
+``make test`` measures and checks these figures. The limits are the specification's.
+
+==============================================  ===========================================
+Figure                                          Limit
+==============================================  ===========================================
+Header to first character, path address         5 cycles, output idle
+Header to first character, logical address      8 cycles, output idle
+Permutation of 16 long packets                  one character per port per cycle
+Four inputs on a four-port group                every port busy at least 95 % of cycles
+Time-code fan-out                               within 4 cycles
+==============================================  ===========================================
+
+Coverage
+--------
+
+``make coverage`` merges the Verilator runs and requires 90 % of the RTL's lines and of its
+branches, with every exclusion listed with its reason in ``dv/coverage_waivers.txt``. It also
+requires every cover point of ``dv/tb/wwk_cover.sv`` to be hit:
+
+* a header followed directly by an end marker
+* link loss inside a received packet, and at an owned and at a closing output
+* a closing output writing its EEP, and an input abandoning its output
+* a grant meeting a withdrawal, a disable withdrawing a request, a slot parity re-request
+* an uncorrectable lookup, and a table write meeting a lookup
+* all 16 links transmitting in one cycle
+* a forwarded time-code, an invalid destination, a timeout
+* an APB table-window access, and a command reply entering input 0
+
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of the RTL and runs
+the row's tests against it. These are deliberate test bugs and never touch the design.
