@@ -115,7 +115,7 @@ class Bench:
         )
 
     def note(self, seen):
-        # Checks made straight from the contract, beside the model comparison.
+        # Checks made straight from the interface rules, beside the model comparison.
         previous = self.previous
         assert bin(seen.grant).count("1") <= 1, f"cycle {self.cycle}: several grants {seen.grant:#x}"
         for i in bits(seen.grant):
