@@ -1,11 +1,11 @@
 # SETTINGS
 FORMAL_BUILD ?= build/formal
-FORMAL_JOBS ?= $(shell nproc)
+FORMAL_JOBS ?= 1
 FORMAL_LIMIT ?= 290
 SBY ?= sby
 
 FORMAL_ROOT := $(abspath .)
-FORMAL_ALLOC_TASKS := own bound reach
+FORMAL_ALLOC_TASKS := own order progress bound reach
 FORMAL_ALLOC_SOURCES := formal/allocator/wwk_alloc.sby formal/allocator/wwk_alloc_formal.sv \
 	rtl/wwk_pkg.sv rtl/wwk_tmr_reg.sv rtl/wwk_find_first.sv $(wildcard rtl/wwk_alloc_*.sv) rtl/wwk_allocator.sv
 

@@ -29,6 +29,15 @@ module wwk_alloc_formal #(
     output logic [  N-1:0] out_closing_o,
     output logic [N*W-1:0] out_owner_o,
     output logic [    2:0] tmr_err_o
+`ifdef ALLOC_ABSTRACT
+    ,
+    // FREE RESPONSES
+    input  logic [N*(W+3)-1:0] rsp_any,
+    input  logic [  N-1:0] owned_any,
+    input  logic [  N-1:0] closing_any,
+    input  logic [N*W-1:0] owner_any,
+    input  logic [    2:0] tmr_err_any
+`endif
 );
 
   localparam wwk_pkg::cfg_t Cfg = '{
@@ -44,10 +53,18 @@ module wwk_alloc_formal #(
       ScrubPeriodReset: wwk_pkg::DefaultCfg.ScrubPeriodReset
   };
 
-  // Entry, list, promotion and hold terms of the grant bound, in cycles.
-  localparam int unsigned Ahead = (N - 1) + Cfg.AgingLimit + 2;
-  localparam int unsigned GrantBound = N + (HoldLimit + 1) + Ahead * (HoldLimit + 2) + 2;
-  localparam int unsigned WaitW = $clog2(GrantBound + FallLimit + 2);
+  // WAIT LIMITS
+  // Intake, the hold met on entry, one hold, select and grant stage for every request served
+  // ahead, then its own select and grant stage. Promotion can land two selections late, so two
+  // more younger high-priority requests go ahead of a low one. A link fall costs up to two
+  // selections because a port is chosen on its link state of the cycle before.
+  localparam int unsigned Settle = N + 1;  // wait cycles by which a request has joined the list
+  localparam int unsigned AheadHigh = N - 1;
+  localparam int unsigned Ahead = AheadHigh + Cfg.AgingLimit + 2;
+  localparam int unsigned GrantBoundHigh = Settle + (HoldLimit + 1) + AheadHigh * (HoldLimit + 2) + 2;
+  localparam int unsigned GrantBound = Settle + (HoldLimit + 1) + Ahead * (HoldLimit + 2) + 2;
+  localparam int unsigned FallCost = 2;
+  localparam int unsigned WaitW = $clog2(GrantBound + FallCost * FallLimit + 2);
   localparam int unsigned HoldW = $clog2(HoldLimit + 1);
   localparam int unsigned FallW = $clog2(FallLimit + 2);
 
@@ -89,6 +106,15 @@ module wwk_alloc_formal #(
     assign out_owner_o[i*W+:W] = owner[i];
   end
 
+`ifdef ALLOC_ABSTRACT
+  // The grant bound is composed from the proved properties alone, so the allocator is replaced
+  // by free responses that the assumed properties then constrain.
+  assign rsp = rsp_any;
+  assign out_owned_o = owned_any;
+  assign out_closing_o = closing_any;
+  assign owner = owner_any;
+  assign tmr_err_o = tmr_err_any;
+`else
   wwk_allocator #(
       .Cfg(Cfg),
       .alloc_req_t(req_t),
@@ -107,6 +133,7 @@ module wwk_alloc_formal #(
       .out_owner_o(owner),
       .tmr_err_o(tmr_err_o)
   );
+`endif
 
   // INTERFACE SHADOW
   // The shadow follows only what crosses the ports: loads, withdrawals, responses, closes and
@@ -121,6 +148,8 @@ module wwk_alloc_formal #(
   logic [N-1:0] up_q;
   logic [N-1:0] enable_q;
   logic [N-1:0] arm_q;
+  logic [N-1:0] prio_q;  // priority of each slot as loaded
+  logic [N-1:0] withdraw_q;
 
   logic [N-1:0] answered;
   logic [N-1:0] granted_port;
@@ -173,11 +202,16 @@ module wwk_alloc_formal #(
       up_q <= '0;
       enable_q <= '0;
       arm_q <= '0;
+      prio_q <= '0;
+      withdraw_q <= '0;
     end else begin
       slot_at_grant_q <= slot_q;
       slot_q <= (slot_q & ~withdraw_i & ~answered) | load_i;
       for (int i = 0; i < N; i++) begin
-        if (load_i[i]) mask_q[i] <= mask[i];
+        if (load_i[i]) begin
+          mask_q[i] <= mask[i];
+          prio_q[i] <= high_prio_i[i];
+        end
       end
       for (int p = 0; p < N; p++) begin
         if (out_release_i[p]) begin
@@ -194,6 +228,7 @@ module wwk_alloc_formal #(
       up_q <= link_up_i;
       enable_q <= port_enable_i;
       arm_q <= arm_i;
+      withdraw_q <= withdraw_i;
     end
   end
 
@@ -217,6 +252,7 @@ module wwk_alloc_formal #(
   logic [Tracked-1:0][N-1:0] live_now;
   logic [Tracked-1:0][FallW-1:0] falls_q;
   logic [Tracked-1:0][FallW-1:0] falls_now;
+  logic [Tracked-1:0][WaitW-1:0] limit;  // bound of the wait, link falls included
   logic hold_ok;  // every output released within HoldLimit cycles
   logic [Tracked-1:0] fair;
 
@@ -237,6 +273,8 @@ module wwk_alloc_formal #(
       falls_now[k] = falls_q[k];
       for (int p = 0; p < N; p++) falls_now[k] = falls_now[k] + FallW'(port_fall[p]);
       fair[k] = hold_ok && (live_now[k] != '0) && (falls_now[k] <= FallW'(FallLimit));
+      limit[k] = WaitW'(prio_q[tracked[k]] ? GrantBoundHigh : GrantBound)
+          + WaitW'(FallCost) * WaitW'(falls_now[k]);
     end
   end
 
@@ -255,6 +293,98 @@ module wwk_alloc_formal #(
           wait_q[k] <= '0;
           live_q[k] <= '0;
           falls_q[k] <= '0;
+        end
+      end
+    end
+  end
+
+  // ORDER SEEN BY EACH REQUEST
+  // Once a request has waited Settle cycles, a grant to another input, selected while a live
+  // port of the request was free, is a pass. The inputs holding a request by then are the older
+  // ones. A withdrawn request stays older for one more cycle because its grant can still follow.
+  logic [Tracked-1:0][N-1:0] open_q;  // live and free ports, one cycle back
+  logic [Tracked-1:0] settled_q;
+  logic [Tracked-1:0] eligible_q;  // a live port was free at the selection two cycles back
+  logic [Tracked-1:0][N-1:0] older_q;
+  logic [Tracked-1:0][N-1:0] others;  // grants to other inputs
+  logic [Tracked-1:0] passed;
+  logic [Tracked-1:0] passed_by_younger;
+  logic [Tracked-1:0] younger_allowed;  // high-priority request passing a low one
+
+  always_comb begin
+    for (int k = 0; k < Tracked; k++) begin
+      others[k] = grant_o & ~(N'(1) << tracked[k]);
+      passed[k] = eligible_q[k] && waiting[k] && others[k] != '0;
+      passed_by_younger[k] = passed[k] && (others[k] & older_q[k]) == '0;
+      younger_allowed[k] = (others[k] & prio_q) != '0 && !prio_q[tracked[k]];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+      settled_q <= '0;
+      eligible_q <= '0;
+      older_q <= '0;
+    end else begin
+      for (int k = 0; k < Tracked; k++) begin
+        open_q[k] <= live_now[k] & ~busy_now;
+        settled_q[k] <= waiting[k] && !ended[k] && wait_q[k] >= WaitW'(Settle);
+        eligible_q[k] <= settled_q[k] && (open_q[k] & ~granted_port) != '0 && waiting[k] && !ended[k];
+        if (!waiting[k] || ended[k]) older_q[k] <= '0;
+        else if (wait_q[k] < WaitW'(Settle - 1))
+          older_q[k] <= (older_q[k] | slot_q | load_i) & ~(N'(1) << tracked[k]);
+        else older_q[k] <= older_q[k] & ~answered & ~withdraw_q;
+      end
+    end
+  end
+
+  // HISTORY
+  // Ports held and granted, and link falls, over the last two cycles. A port granted now was
+  // selected two cycles back, and a selection rests on the link state of the cycle before it.
+  logic [N-1:0] busy_d1_q, busy_d2_q, granted_d1_q, fall_d1_q, fall_d2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_d1_q <= '0;
+      busy_d2_q <= '0;
+      granted_d1_q <= '0;
+      fall_d1_q <= '0;
+      fall_d2_q <= '0;
+    end else begin
+      busy_d1_q <= busy_now;
+      busy_d2_q <= busy_d1_q;
+      granted_d1_q <= granted_port;
+      fall_d1_q <= port_fall;
+      fall_d2_q <= fall_d1_q;
+    end
+  end
+
+  // AGING SEEN BY EACH REQUEST
+  // Grants to requests loaded with high priority, counted from Settle on, and the passes by
+  // younger requests.
+  logic [Tracked-1:0][3:0] high_seen_q, high_seen_d1_q, high_seen_d2_q;
+  logic [Tracked-1:0][3:0] younger_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      high_seen_q <= '0;
+      high_seen_d1_q <= '0;
+      high_seen_d2_q <= '0;
+      younger_q <= '0;
+    end else begin
+      for (int k = 0; k < Tracked; k++) begin
+        if (!waiting[k] || ended[k]) begin
+          high_seen_q[k] <= '0;
+          high_seen_d1_q[k] <= '0;
+          high_seen_d2_q[k] <= '0;
+          younger_q[k] <= '0;
+        end else begin
+          if (settled_q[k] && (grant_o & prio_q) != '0 && high_seen_q[k] != '1)
+            high_seen_q[k] <= high_seen_q[k] + 1'b1;
+          high_seen_d1_q[k] <= high_seen_q[k];
+          high_seen_d2_q[k] <= high_seen_d1_q[k];
+          if (passed_by_younger[k] && younger_q[k] != '1) younger_q[k] <= younger_q[k] + 1'b1;
         end
       end
     end
@@ -287,34 +417,80 @@ module wwk_alloc_formal #(
     end
   end
 
-  // Once proved in their own task, the ownership properties are assumed by the grant bound
-  // task, which keeps the state that proof searches small.
-`ifdef ALLOC_LEMMAS
+  // Properties proved in their own task are assumed by the later ones, which keeps the state
+  // those proofs search small.
+`ifdef ALLOC_OWNED
 `define ALLOC_OWNERSHIP assume
 `else
 `define ALLOC_OWNERSHIP assert
+`endif
+`ifdef ALLOC_PROVED
+`define ALLOC_LEMMA assume
+`else
+`define ALLOC_LEMMA assert
 `endif
 
   // OWNERSHIP
   always_comb begin
     if (rst_ni) begin
-      `ALLOC_OWNERSHIP ((grant_o & (grant_o - 1'b1)) == '0);
-      for (int p = 0; p < N; p++) begin
-        `ALLOC_OWNERSHIP (!(granted_port[p] && busy_q[p]));
-        `ALLOC_OWNERSHIP (out_owned_o[p] == (busy_now[p] && !closing_q[p]));
-        `ALLOC_OWNERSHIP (out_closing_o[p] == closing_q[p]);
-        `ALLOC_OWNERSHIP (!out_owned_o[p] || owner[p] == holder_now[p]);
-      end
-      for (int i = 0; i < N; i++) begin
-        `ALLOC_OWNERSHIP (!(grant_o[i] && owns[i]));
-        `ALLOC_OWNERSHIP ((owned_by[i] & (owned_by[i] - 1'b1)) == '0);
-        `ALLOC_OWNERSHIP (!grant_o[i] || (slot_at_grant_q[i] && mask_q[i][port[i]] && up_q[port[i]]));
-        `ALLOC_OWNERSHIP (!invalid_o[i] || (slot_at_grant_q[i] && (mask_q[i] & enable_q) == '0));
-        `ALLOC_OWNERSHIP (!retry_o[i]);
-      end
-      `ALLOC_OWNERSHIP (tmr_err_o == '0);
+      one_grant : `ALLOC_OWNERSHIP ((grant_o & (grant_o - 1'b1)) == '0);
+      no_replica_error : `ALLOC_OWNERSHIP (tmr_err_o == '0);
     end
   end
+
+  for (genvar p = 0; p < N; p++) begin : gen_output_check
+    always_comb begin
+      if (rst_ni) begin
+        grant_free_output : `ALLOC_OWNERSHIP (!(granted_port[p] && busy_q[p]));
+        owned_flag : `ALLOC_OWNERSHIP (out_owned_o[p] == (busy_now[p] && !closing_q[p]));
+        closing_flag : `ALLOC_OWNERSHIP (out_closing_o[p] == closing_q[p]);
+        owner_index : `ALLOC_OWNERSHIP (!out_owned_o[p] || owner[p] == holder_now[p]);
+      end
+    end
+  end
+
+  for (genvar i = 0; i < N; i++) begin : gen_input_check
+    always_comb begin
+      if (rst_ni) begin
+        grant_free_input : `ALLOC_OWNERSHIP (!(grant_o[i] && owns[i]));
+        one_output : `ALLOC_OWNERSHIP ((owned_by[i] & (owned_by[i] - 1'b1)) == '0);
+        grant_loaded : `ALLOC_OWNERSHIP (!grant_o[i] || slot_at_grant_q[i]);
+        grant_in_mask : `ALLOC_OWNERSHIP (!grant_o[i] || mask_q[i][port[i]]);
+        grant_port_up : `ALLOC_OWNERSHIP (!grant_o[i] || up_q[port[i]]);
+        invalid_when_emptied : `ALLOC_OWNERSHIP (!invalid_o[i] || (slot_at_grant_q[i] && (mask_q[i] & enable_q) == '0));
+        no_retry : `ALLOC_OWNERSHIP (!retry_o[i]);
+      end
+    end
+  end
+
+`ifdef ALLOC_ORDER
+  // ORDER
+  always_comb begin
+    if (rst_ni) begin
+      younger_passes_low : `ALLOC_LEMMA (!passed_by_younger[0] || younger_allowed[0]);
+    end
+  end
+`endif
+
+`ifdef ALLOC_PROGRESS
+  // PROGRESS
+  always_comb begin
+    if (rst_ni) begin
+      grant_selected_free : `ALLOC_LEMMA ((granted_port & (busy_d2_q | granted_d1_q)) == '0);
+      no_idle_selection : `ALLOC_LEMMA (!eligible_q[0] || grant_o != '0 || (fall_d1_q | fall_d2_q) != '0);
+    end
+  end
+`endif
+
+`ifdef ALLOC_AGING
+  // AGING
+  always_comb begin
+    if (rst_ni) begin
+      promoted_in_time : `ALLOC_LEMMA (!passed_by_younger[0] || high_seen_d2_q[0] < 4'(Cfg.AgingLimit));
+      younger_count : `ALLOC_LEMMA (younger_q[0] <= 4'(Cfg.AgingLimit + 2));
+    end
+  end
+`endif
 
 `ifdef ALLOC_FAIR
   // GRANT BOUND
@@ -322,7 +498,10 @@ module wwk_alloc_formal #(
     if (rst_ni) begin
       assume (hold_ok);
       if (waiting[0]) assume (fair[0]);
-      assert (!(waiting[0] && !ended[0] && wait_q[0] >= WaitW'(GrantBound) + WaitW'(falls_now[0])));
+`ifdef ALLOC_HIGH
+      if (load_i[watch_q]) assume (high_prio_i[watch_q]);
+`endif
+      grant_bound : assert (!(waiting[0] && !ended[0] && wait_q[0] >= limit[0]));
     end
   end
 `endif
@@ -335,6 +514,8 @@ module wwk_alloc_formal #(
       cover (|invalid_o);
       cover (waiting[0] && answered[tracked[0]] && wait_q[0] >= WaitW'(12));
       cover (out_owned_o == '1);
+      cover (passed[0] && !passed_by_younger[0]);
+      cover (passed_by_younger[0]);
     end
   end
 
@@ -421,10 +602,40 @@ module wwk_alloc_formal #(
 
     grant_bound_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni || !fair_q)
-        waiting[i] && wait_q[i] == '0 |-> ##[0:GrantBound+FallLimit] ended[i])
+        waiting[i] && wait_q[i] == '0 |-> ##[0:GrantBound+FallCost*FallLimit] ended[i])
     else begin
       sva_errors++;
       $error("request not granted within the bound");
+    end
+
+    younger_passes_low_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) passed_by_younger[i] |-> younger_allowed[i])
+    else begin
+      sva_errors++;
+      $error("younger request passed a waiting request of equal or higher priority");
+    end
+
+    no_idle_selection_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        eligible_q[i] |-> grant_o != '0 || (fall_d1_q | fall_d2_q) != '0)
+    else begin
+      sva_errors++;
+      $error("no grant after a selection with a free port");
+    end
+
+    promoted_in_time_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        passed_by_younger[i] |-> high_seen_d2_q[i] < 4'(Cfg.AgingLimit))
+    else begin
+      sva_errors++;
+      $error("low request passed after the aging limit");
+    end
+
+    younger_count_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) younger_q[i] <= 4'(Cfg.AgingLimit + 2))
+    else begin
+      sva_errors++;
+      $error("low request passed by more younger requests than aging allows");
     end
   end
 
@@ -435,6 +646,14 @@ module wwk_alloc_formal #(
     else begin
       sva_errors++;
       $error("output granted while owned, closing or down");
+    end
+
+    grant_selected_free_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        granted_port[p] |-> !busy_d2_q[p] && !granted_d1_q[p])
+    else begin
+      sva_errors++;
+      $error("output granted that was held or granted at selection");
     end
 
     grant_sets_owner_a :
