@@ -81,6 +81,7 @@ are kept in `tools/`, and `tools/README.rst` says which tool runs each step.
 | Flops per protected bit | 3 | 3.000 over 1,191 bits | `make synth` |
 | RTL line and branch coverage | 90 % | 97.2 % lines, 96.1 % branches, 17 of 17 cover points | `make coverage` |
 | Mutants caught | 30, at most 2 waived | 30 of 30, none waived | `make mutants` |
+| Allocator proofs at four ports | no output with two owners, grant within a stated bound | ownership, order and progress proved unbounded; grant within 22 cycles for high-priority requests (owners releasing within 2 cycles); low-priority bound undecided | `make formal` |
 
 The slack is the synthesis tool's figure with an ideal clock and estimated wires. Layout has
 not been run, so no routed timing exists yet.
@@ -91,6 +92,11 @@ not been run, so no routed timing exists yet.
   cells). Two attempts were made: the wrapper now builds the next-state logic once (from 2.52
   times to 1.48 times), and the disagreement flags are formed per register (to 1.37 times). The
   remaining gap needs about 540 fewer protected bits, see the design notes.
+- The formal grant bound is proved only for high-priority requests, and on an abstraction of
+  the allocator that is limited by the properties proved on the RTL. The low-priority bound
+  (46 cycles, through aging) did not decide within the time limit, so its tasks (`aging`,
+  `bound_low`) run only by hand and `make formal` leaves them out. Simulation checks the
+  low-priority bound (`test_low_priority_bound`, allocator bench `test_grant_bound_fair`).
 - `make pnr` (layout, routed timing at both corners, equivalence of the routed netlist, the
   gate-level test and the X-start reset check) is not built yet.
 - The synthesis estimate of layout timing leaves only a few picoseconds on the APB path from
