@@ -117,7 +117,7 @@ the fix and the test or run that covers it. Test names are cocotb test functions
        and a second low-priority request is starved by high-priority traffic.
      - Grants to high-priority requests are counted while any low-priority request waits. At
        the limit every waiting low-priority request is promoted, keeping its age.
-     - ``test_low_priority_bound``, allocator bench ``test_aging``, formal grant bound
+     - ``test_low_priority_bound``, allocator bench ``test_aging``
    * - R-4
      - Medium
      - A link-error pulse with the link still up cut a packet on the wire and then let the next

@@ -45,7 +45,7 @@ Unit benches
 
 The allocator (``dv/unit/allocator``) and the routing table (``dv/unit/route_table``) have
 benches of their own, each with an independent Python reference of the unit's rules. The
-allocator is also proved at four ports with SymbiYosys (``formal/allocator``).
+allocator is also proved at four ports with SymbiYosys (``formal/allocator``, see its README).
 
 Measured targets
 ----------------
