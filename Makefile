@@ -47,7 +47,7 @@ $(BUILD)/lint/slang-%: $(RTL_FILES)
 elab: $(addprefix $(BUILD)/elab/,$(BUILDS))
 
 # TESTS
-test: test-top test-notmr test-notc test-units test-model
+test: test-top test-notmr test-notc test-units test-model synth
 
 test-units: alloc-test table-test
 

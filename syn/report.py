@@ -226,6 +226,7 @@ def timing_section(out, label, build_dir, count):
         levels = f"{paths[key][1]:6d}" if key in paths else f"{'-':>6}"
         out.append(f"  {slack:9.1f}  {levels}  {failing_ends:5d}  "
                    f"{display(start)} -> {display(end)}")
+    return worst
 
 
 # REPORT
@@ -258,7 +259,11 @@ def main():
     out.append(f"  {args.tmr:<10} {tmr_cells:7d}   budget under {CELL_BUDGET}: {cell_verdict}")
     out.append(f"  {args.plain:<10} {plain_cells:7d}")
     out.append(f"  ratio      {ratio:7.3f}   budget at most {TMR_BUDGET:.2f}: {ratio_verdict}")
+    if ratio_verdict == "MISSED":
+        out.append("  the TMR budget is a known miss, listed in the README, and does not fail this report")
     out.append("")
+    if cell_verdict == "MISSED":
+        failed.append(f"{tmr_cells} cells, the budget is under {CELL_BUDGET}")
 
     # Flops per protected bit
     tmr_flops = netlist_flops(tmr_dir / "flat" / "netlist.v", args.flop_pattern)
@@ -315,9 +320,10 @@ def main():
 
     # Setup timing
     out.append("Setup timing at the constraints' clock, worst path per start and end group")
-    timing_section(out, args.tmr, tmr_dir, args.paths)
-    out.append("")
-    timing_section(out, args.plain, plain_dir, args.paths)
+    for label, build_dir in ((args.tmr, tmr_dir), (args.plain, plain_dir)):
+        if timing_section(out, label, build_dir, args.paths) < 0:
+            failed.append(f"negative setup slack in the {label} build")
+        out.append("")
 
     for reason in failed:
         out.append(f"FAILED: {reason}")

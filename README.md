@@ -57,13 +57,14 @@ This is what CI runs (`.ci/run`, which first installs the Python packages of
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the four builds (default, no TMR, no time-codes, neither), waivers in `rtl/lint.vlt` |
 | `make elab` | the synthesis tool's elaboration check on the four builds: no latch, loop, undriven or multiply driven net |
-| `make test` | top-level cocotb tests on the default build and on the builds without TMR and without time-codes, the allocator and routing-table benches, and the model's own tests |
+| `make test` | top-level cocotb tests on the default build and on the builds without TMR and without time-codes, the allocator and routing-table benches, the model's own tests, and `make synth` for the cell and timing figures |
 | `make coverage` | the top-level tests under Verilator, then 90 % of RTL lines and branches and every cover point of `dv/tb/wwk_cover.sv` |
 | `make formal` | SymbiYosys proofs of the allocator at four ports |
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the RTL |
 
 `make synth` synthesizes the default build and the build without TMR against the ASAP7 slow
-corner and writes `build/syn/report.txt`. It runs outside CI. The commands of the team's tools
+corner and writes `build/syn/report.txt`. A missed cell budget is printed as MISSED there and
+stands in the known issues below. The commands of the team's tools
 are kept in `tools/`, and `tools/README.rst` says which tool runs each step.
 
 ## Measured results
@@ -75,10 +76,10 @@ are kept in `tools/`, and `tools/README.rst` says which tool runs each step.
 | Permutation of 16 long packets | 1 character per port per cycle | 1.0000 on every port | `make test` (test_perf) |
 | Four inputs on a four-port group | every port busy at least 95 % | 97.4 % to 97.8 % | `make test` (test_perf) |
 | Time-code fan-out | within 4 cycles | 2 cycles | `make test` (test_timecode_latency) |
-| Standard cells, default build, macro excluded | under 35,000 | 27,803 | `make synth` |
-| TMR build over the plain build | at most 1.20 | 1.37 (plain 20,305) | `make synth` |
-| Setup slack at 2.5 ns, slow corner, before layout | not negative | +60.8 ps (plain build +108.2 ps) | `make synth` |
-| Flops per protected bit | 3 | 3.000 over 1,191 bits | `make synth` |
+| Standard cells, default build, macro excluded | under 35,000 | 27,803 | `make test` (synthesis) |
+| TMR build over the plain build | at most 1.20 | 1.37 (plain 20,305) | `make test` (synthesis) |
+| Setup slack at 2.5 ns, slow corner, before layout | not negative | +60.8 ps (plain build +108.2 ps) | `make test` (synthesis) |
+| Flops per protected bit | 3 | 3.000 over 1,191 bits | `make test` (synthesis) |
 | RTL line and branch coverage | 90 % | 97.2 % lines, 96.1 % branches, 17 of 17 cover points | `make coverage` |
 | Mutants caught | 30, at most 2 waived | 30 of 30, none waived | `make mutants` |
 | Allocator proofs at four ports | no output with two owners, grant within a stated bound | ownership, order and progress proved unbounded; grant within 22 cycles for high-priority requests (owners releasing within 2 cycles); low-priority bound undecided | `make formal` |
