@@ -10,3 +10,7 @@ SIM_OPTS ?=
 
 # cocotb run: $(1) file list, $(2) top module, $(3) seed, $(4) options of the run, $(5) defines
 sim_cocotb = $(SIM_EXE) sim --timescale 1ns/1ps -vpi $(SIM_VPI) -f $(1) --top $(2) --seed $(3) $(addprefix -D ,$(5)) $(SIM_OPTS) $(4)
+
+# These modules start the router from a random two-state value in every flop.
+SIM_OPTS_test_reset ?= --two-state=random:7 --two-state-module wwk_router
+SIM_OPTS_test_stress ?= --two-state=random:11 --two-state-module wwk_router
