@@ -33,14 +33,17 @@ lint: lint-verilator lint-slang
 lint-verilator: $(addprefix $(BUILD)/lint/verilator-,$(BUILDS))
 lint-slang: $(addprefix $(BUILD)/lint/slang-,$(BUILDS))
 
+# Each shipped build has its own file list, which sets the build's defines.
+build_list = $(if $(filter default,$(1)),$(RTL_F),rtl/wwk_router_$(1).f)
+
 $(BUILD)/lint/verilator-%: $(RTL_FILES) rtl/lint.vlt
 	@mkdir -p $(dir $@)
-	verilator --lint-only -Wall --top-module $(TOP) $(addprefix -D,$(DEFINES_$*)) rtl/lint.vlt -f $(RTL_F)
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint.vlt -f $(call build_list,$*)
 	@touch $@
 
 $(BUILD)/lint/slang-%: $(RTL_FILES)
 	@mkdir -p $(dir $@)
-	slang --top $(TOP) $(addprefix -D,$(DEFINES_$*)) -Wextra -Werror -f $(RTL_F)
+	slang --top $(TOP) -Wextra -Werror -f $(call build_list,$*)
 	@touch $@
 
 # ELABORATION

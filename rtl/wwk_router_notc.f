@@ -1,0 +1,2 @@
++define+WWK_TIMECODE_OFF
+-f rtl/wwk_router.f

@@ -36,7 +36,7 @@ port, written in SystemVerilog for a radiation-tolerant onboard network chip. It
 
 | Folder | Contents |
 |---|---|
-| rtl/ | RTL, one module per file, file list `rtl/wwk_router.f` |
+| rtl/ | RTL, one module per file, file list `rtl/wwk_router.f` and one per reduced build (`rtl/wwk_router_notmr.f` and so on) |
 | dv/ | Python reference model, cocotb testbench, unit benches |
 | formal/ | SymbiYosys proofs |
 | doc/ | interface specification, design notes, design review, verification plan |
