@@ -28,71 +28,72 @@ module wwk_allocator #(
   localparam int unsigned ResponseW = 1 + 2 * PortW + 2 * NumPorts;
 
   // REQUEST FIELDS
-  logic [  NumPorts-1:0]               load;
-  logic [  NumPorts-1:0]               arm;
-  logic [  NumPorts-1:0]               withdraw;
-  logic [  NumPorts-1:0]               load_high;
-  logic [  NumPorts-1:0][NumPorts-1:0] load_mask;
+  logic [NumPorts-1:0] load;
+  logic [NumPorts-1:0] arm;
+  logic [NumPorts-1:0] withdraw;
+  logic [NumPorts-1:0] load_high;
+  logic [NumPorts-1:0][NumPorts-1:0] load_mask;
 
   // SLOTS
-  logic [  NumPorts-1:0]               slot_valid_q;
-  logic [  NumPorts-1:0]               slot_valid_d;
-  logic [  NumPorts-1:0]               slot_listed_q;
-  logic [  NumPorts-1:0]               slot_listed_d;
-  logic [  NumPorts-1:0]               slot_high_q;
-  logic [  NumPorts-1:0]               slot_high_d;
-  logic [  NumPorts-1:0][NumPorts-1:0] slot_mask_q;  // parity protected, not triplicated
-  logic [  NumPorts-1:0]               slot_parity_q;
-  logic [  NumPorts-1:0]               parity_fail;
-  logic [  NumPorts-1:0]               mask_emptied;
-  logic [  NumPorts-1:0]               granted;
-  logic [  NumPorts-1:0]               drop;
-  logic [  NumPorts-1:0]               remove;
+  logic [NumPorts-1:0] slot_valid_q;
+  logic [NumPorts-1:0] slot_valid_d;
+  logic [NumPorts-1:0] slot_listed_q;
+  logic [NumPorts-1:0] slot_listed_d;
+  logic [NumPorts-1:0] slot_high_q;
+  logic [NumPorts-1:0] slot_high_d;
+  logic [NumPorts-1:0][NumPorts-1:0] slot_mask_q;  // parity protected, not triplicated
+  logic [NumPorts-1:0] slot_parity_q;
+  logic [NumPorts-1:0] parity_fail;
+  logic [NumPorts-1:0] mask_emptied;
+  logic [NumPorts-1:0] granted;
+  logic [NumPorts-1:0] drop;
+  logic [NumPorts-1:0] remove;
 
   // INTAKE
-  logic [  NumPorts-1:0]               intake_ready;
-  logic [  NumPorts-1:0]               intake_onehot;
-  logic [     PortW-1:0]               intake_input;
-  logic                                intake_found;
-  logic [  NumPorts-1:0]               intake_window_q;  // inputs after the last one taken in
-  logic [  NumPorts-1:0]               intake_window_d;
+  logic [NumPorts-1:0] intake_ready;
+  logic [NumPorts-1:0] intake_onehot;
+  logic [PortW-1:0] intake_input;
+  logic intake_found;
+  logic [NumPorts-1:0] intake_window_q;  // inputs after the last one taken in
+  logic [NumPorts-1:0] intake_window_d;
 
   // SELECT AND GRANT
-  logic [  NumPorts-1:0]               port_ready;
-  logic                                select_valid;
-  logic [     PortW-1:0]               select_input;
-  logic [  NumPorts-1:0]               select_candidates;
-  logic [  NumPorts-1:0]               entry_valid;
-  logic [  NumPorts-1:0][   PortW-1:0] entry_input;
-  logic                                grant;
-  logic                                grant_attempt;
-  logic [     PortW-1:0]               grant_port;
-  logic [  NumPorts-1:0]               grant_onehot;
-  logic [  NumPorts-1:0]               port_free;
+  logic [NumPorts-1:0] port_ready;
+  logic select_valid;
+  logic [PortW-1:0] select_input;
+  logic [NumPorts-1:0] select_candidates;
+  logic [NumPorts-1:0] entry_valid;
+  logic [NumPorts-1:0][PortW-1:0] entry_input;
+  logic grant;
+  logic grant_attempt;
+  logic [PortW-1:0] grant_port;
+  logic [NumPorts-1:0] grant_onehot;
+  logic [NumPorts-1:0] port_free;
 
   // AGING
-  logic [    AgingW-1:0]               aging_count_q;
-  logic [    AgingW-1:0]               aging_count_d;
-  logic [IndexRange-1:0]               high_range;
-  logic                                low_waiting;
-  logic                                promote;
+  logic [AgingW-1:0] aging_count_q;
+  logic [AgingW-1:0] aging_count_d;
+  logic [IndexRange-1:0] high_range;
+  logic low_waiting;
+  logic high_counted;  // grant to a high request while a low one waits
+  logic promote;
 
   // RESPONSES
-  logic                                grant_valid_q;
-  logic [     PortW-1:0]               grant_input_q;
-  logic [     PortW-1:0]               grant_port_q;
-  logic [  NumPorts-1:0]               invalid_q;
-  logic [  NumPorts-1:0]               invalid_d;
-  logic [  NumPorts-1:0]               retry_q;
-  logic [  NumPorts-1:0]               retry_d;
+  logic grant_valid_q;
+  logic [PortW-1:0] grant_input_q;
+  logic [PortW-1:0] grant_port_q;
+  logic [NumPorts-1:0] invalid_q;
+  logic [NumPorts-1:0] invalid_d;
+  logic [NumPorts-1:0] retry_q;
+  logic [NumPorts-1:0] retry_d;
 
-  logic [           2:0]               slot_err;
-  logic [           2:0]               list_err;
-  logic [           2:0]               grant_err;
-  logic [           2:0]               aging_err;
-  logic [           2:0]               link_err;
-  logic [  NumPorts-1:0]               link_up_q;
-  logic [           2:0]               response_err;
+  logic [2:0] slot_err;
+  logic [2:0] list_err;
+  logic [2:0] grant_err;
+  logic [2:0] aging_err;
+  logic [2:0] link_err;
+  logic [NumPorts-1:0] link_up_q;
+  logic [2:0] response_err;
 
   always_comb begin
     for (int unsigned input_index = 0; input_index < NumPorts; input_index++) begin
@@ -154,14 +155,14 @@ module wwk_allocator #(
   end
 
   assign low_waiting = |(slot_listed_q & ~slot_high_q);
-  assign promote     = grant && high_range[select_input] && low_waiting &&
-      32'(aging_count_q) + 1 >= Cfg.AgingLimit;
+  assign high_counted = grant && high_range[select_input] && low_waiting;
+  assign promote = high_counted && 32'(aging_count_q) + 1 >= Cfg.AgingLimit;
 
   always_comb begin
     aging_count_d = aging_count_q;
     if (promote) begin
       aging_count_d = '0;
-    end else if (grant && high_range[select_input] && low_waiting) begin
+    end else if (high_counted) begin
       aging_count_d = aging_count_q + 1'b1;
     end
   end
