@@ -154,10 +154,11 @@ package wwk_pkg;
     port_mask_t             timeout;
     port_mask_t             invalid_addr;
     logic                   cmd_dropped;      // command ended by EEP or with an unusable reply path
+    logic                   parity_err;       // a parity-protected register failed its check
   } fault_event_t;
 
   localparam int unsigned CountW = 16;
-  localparam int unsigned IrqW = 6;
+  localparam int unsigned IrqW = 7;
 
   typedef enum int unsigned {
     IrqDisagree = 0,
@@ -165,7 +166,8 @@ package wwk_pkg;
     IrqUncorrectable = 2,
     IrqTimeout = 3,
     IrqInvalidAddr = 4,
-    IrqCmdDropped = 5
+    IrqCmdDropped = 5,
+    IrqParity = 6
   } irq_bit_e;
 
   typedef struct packed {
@@ -174,6 +176,7 @@ package wwk_pkg;
     logic [CountW-1:0]      uncorrectable_count;
     logic [TableIndexW-1:0] last_index;
     logic [CountW-1:0]      cmd_dropped_count;
+    logic [CountW-1:0]      parity_count;
     port_mask_t             timeout_flags;
     port_mask_t             invalid_flags;
     logic [IrqW-1:0]        irq_status;
@@ -184,6 +187,7 @@ package wwk_pkg;
     logic            corrected_clear;
     logic            uncorrectable_clear;
     logic            cmd_dropped_clear;
+    logic            parity_clear;
     port_mask_t      timeout_clear;
     port_mask_t      invalid_clear;
     logic [IrqW-1:0] irq_clear;

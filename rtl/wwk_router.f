@@ -2,6 +2,7 @@ rtl/wwk_pkg.sv
 rtl/wwk_config_pkg.sv
 rtl/wwk_secded_pkg.sv
 rtl/wwk_tmr_reg.sv
+rtl/wwk_parity_reg.sv
 rtl/wwk_find_first.sv
 rtl/wwk_sram_sp.sv
 rtl/wwk_route_table.sv

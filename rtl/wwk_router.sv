@@ -290,7 +290,8 @@ module wwk_router
           ecc_index: ecc_index,
           timeout: timeout_event,
           invalid_addr: invalid_event,
-          cmd_dropped: cmd_dropped
+          cmd_dropped: cmd_dropped,
+          parity_err: 1'b0
       };
 
   wwk_fault_manager #(
