@@ -30,24 +30,23 @@ module wwk_input_port #(
     output wwk_pkg::char_t                              fwd_char_o,
     output logic                                        fwd_valid_o,
     output logic                                        abandon_o,
-    input  wwk_pkg::port_mask_t                         out_room_i,
+    input  logic                                        owned_i,          // owns an output
+    input  logic                                        room_i,           // and it has room
     // STATUS
     output logic                                        timeout_o,
     output logic                                        invalid_addr_o,
+    output logic                                        parity_err_o,
     output logic                [                  2:0] tmr_err_o
 );
 
   import wwk_pkg::*;
 
   localparam int unsigned Depth = Cfg.InBufDepth;
-  localparam int unsigned IndexW = $clog2(Depth);
-  localparam int unsigned PtrW = IndexW + 1;  // extra wrap bit tells full from empty
 
   // Replies leaving input 0 must never loop back into the command parser.
   localparam port_mask_t SelfMask = (PortIndex == 0) ? port_mask_t'(1) : '0;
 
-  typedef logic [PtrW-1:0] ptr_t;
-  typedef logic [IndexW-1:0] index_t;
+  typedef logic [Depth:0] fill_t;
   typedef logic [TimeoutW-1:0] ticks_t;
   typedef logic [7:0] header_t;
 
@@ -71,39 +70,26 @@ module wwk_input_port #(
     ReqLookupExpired = 3'b111
   } req_state_e;
 
-  typedef enum logic [1:0] {
-    FwdFree,  // previous packet done, request armed
-    FwdSend,  // owns target_q
-    FwdDrop   // pops through the end marker without writing
-  } fwd_state_e;
-
   // CONTROL STATE
   rx_state_e                   rx_state_q;
   rx_state_e                   rx_state_d;
-  logic                        rx_ready_q;
-  logic                        rx_ready_d;
-  ptr_t                        wr_ptr_q;
-  ptr_t                        wr_ptr_d;
-  ptr_t                        rd_ptr_q;
-  ptr_t                        rd_ptr_d;
-  logic       [Depth-1:0]      flag_q;
-  logic       [Depth-1:0]      flag_d;
+  fill_t                       fill_flags_q;
+  fill_t                       fill_flags_d;
   req_state_e                  req_state_q;
   req_state_e                  req_state_d;
   header_t                     held_header_q;
   header_t                     held_header_d;
   logic                        strip_q;  // logical header still queued and to be deleted
   logic                        strip_d;
-  fwd_state_e                  fwd_state_q;
-  fwd_state_e                  fwd_state_d;
-  port_idx_t                   target_q;
-  port_idx_t                   target_d;
-  ticks_t                      idle_ticks_q;
+  logic                        fwd_drop_q;  // pops through the end marker without writing
+  logic                        fwd_drop_d;
+  ticks_t                      idle_ticks_q;  // parity protected, not triplicated
   ticks_t                      idle_ticks_d;
 
   logic       [Depth-1:0][7:0] entry_data;  // character data, not reset
 
   // RECEIVE DECODE
+  logic                        rx_ready;
   logic                        rx_accept;
   logic                        link_lost;
   logic                        own_enabled;
@@ -119,7 +105,7 @@ module wwk_input_port #(
   port_mask_t                  path_mask;
   logic                        path_ok;
 
-  assign rx_accept = rx_valid_i && rx_ready_q;
+  assign rx_accept = rx_valid_i && rx_ready;
   assign link_lost = link_err_i || !link_up_i;
   assign own_enabled = port_enable_i[PortIndex];
   assign allowed = port_enable_i & ~SelfMask;
@@ -147,22 +133,33 @@ module wwk_input_port #(
   assign rx_refused = header_accept && (rx_is_invalid || (rx_is_path && !path_ok));
 
   // BUFFER
-  logic   buf_empty;
-  logic   buf_full;
-  logic   buf_full_d;
-  ptr_t   fill;
-  logic   buf_write;
-  char_t  write_char;
-  index_t wr_index;
-  index_t rd_index;
-  char_t  head_char;
-  logic   pop;
+  // The buffer shifts toward entry 0, which drives fwd_char_o. Its fill level and entry flags
+  // share one register: the highest set bit marks the level and the bits below it are the flags
+  // of the stored entries, so four entries need five bits. All zeros is the reset value, which
+  // reads as empty and not ready and is left at the first edge after reset.
+  logic  buf_started;
+  logic  buf_empty;
+  logic  buf_full;
+  fill_t level_onehot;
+  fill_t write_onehot;
+  fill_t fill_shifted;
+  logic  buf_write;
+  char_t write_char;
+  char_t head_char;
+  logic  pop;
 
-  assign wr_index = wr_ptr_q[IndexW-1:0];
-  assign rd_index = rd_ptr_q[IndexW-1:0];
-  assign fill = wr_ptr_q - rd_ptr_q;
-  assign buf_empty = wr_ptr_q == rd_ptr_q;
-  assign buf_full = fill == ptr_t'(Depth);
+  always_comb begin
+    logic higher;
+    higher = 1'b0;
+    for (int unsigned step = 0; step <= Depth; step++) begin
+      level_onehot[Depth-step] = fill_flags_q[Depth-step] && !higher;
+      higher |= fill_flags_q[Depth-step];
+    end
+  end
+
+  assign buf_started = fill_flags_q != '0;
+  assign buf_empty = fill_flags_q[Depth:1] == '0;
+  assign buf_full = fill_flags_q[Depth];
 
   assign buf_write = (rx_accept && (rx_state_q == RxBody || (rx_state_q == RxHeader
       && rx_is_logical && own_enabled))) || (rx_state_q == RxSpill && !buf_full);
@@ -177,25 +174,32 @@ module wwk_input_port #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (buf_write) begin
-      entry_data[wr_index] <= write_char.data;
-    end
-  end
+  // Pop enters last, as a shift of the level, to keep the room path short.
+  assign write_onehot = pop ? (level_onehot >> 1) : level_onehot;
+  assign fill_shifted = pop ? (fill_flags_q >> 1) : fill_flags_q;
 
   always_comb begin
-    flag_d = flag_q;
+    fill_flags_d = fill_shifted;
     if (buf_write) begin
-      flag_d[wr_index] = write_char.flag;
+      fill_flags_d = (fill_shifted & ~write_onehot) | (write_onehot << 1)
+          | (write_char.flag ? write_onehot : '0);
+    end
+    if (!buf_started) begin
+      fill_flags_d = fill_t'(1);
     end
   end
 
-  assign head_char  = '{flag: flag_q[rd_index], data: entry_data[rd_index]};
-  assign wr_ptr_d   = wr_ptr_q + ptr_t'(buf_write);
-  assign rd_ptr_d   = rd_ptr_q + ptr_t'(pop);
+  always_ff @(posedge clk_i) begin
+    for (int unsigned entry = 0; entry < Depth; entry++) begin
+      if (buf_write && write_onehot[entry]) begin
+        entry_data[entry] <= write_char.data;
+      end else if (pop && entry + 1 < Depth) begin
+        entry_data[entry] <= entry_data[entry+1];
+      end
+    end
+  end
 
-  // Pop enters last to keep the room path short.
-  assign buf_full_d = !pop && (buf_full || (fill == ptr_t'(Depth - 1) && buf_write));
+  assign head_char = '{flag: fill_flags_q[0], data: entry_data[0]};
 
   // RECEIVE STATE
   always_comb begin
@@ -227,34 +231,41 @@ module wwk_input_port #(
     end
   end
 
-  // One header held at a time
-  assign rx_ready_d = !buf_full_d && rx_state_d != RxSpill
-      && !(rx_state_d == RxHeader && req_state_d != ReqIdle);
+  // One header held at a time. Ready is decoded from the voted registers, so it needs no flop
+  // of its own and still has no path from an input pin.
+  assign rx_ready = buf_started && !buf_full && rx_state_q != RxSpill
+      && !(rx_state_q == RxHeader && req_state_q != ReqIdle);
+  assign rx_ready_o = rx_ready;
 
-  // TIMEOUT
+  // FORWARD STATE
+  // The allocator's owner registers load at the edge that raises the grant, so an owned output
+  // without a grant pulse means the input is sending. Only the drop mode is held here.
   logic fwd_free;
   logic fwd_send;
-  logic fwd_drop;
+
+  assign fwd_send = owned_i && !alloc_rsp_i.grant;
+  assign fwd_free = !fwd_drop_q && !fwd_send;
+
+  // TIMEOUT
   logic active;
   logic progress;
   logic expire;
   logic expire_held;
-
-  assign fwd_free = fwd_state_q == FwdFree;
-  assign fwd_send = fwd_state_q == FwdSend;
-  assign fwd_drop = fwd_state_q == FwdDrop;
+  logic ticks_ok;
 
   // A header whose expiry is already noted no longer counts.
   assign active = fwd_send || (fwd_free && (req_state_q == ReqLookup || req_state_q == ReqFlight
       || req_state_q == ReqLoad || req_state_q == ReqWait));
   assign progress = rx_accept || fwd_valid_o;
 
-  // Expiry is taken from registers only, and a pop in the same cycle gives way to it.
-  assign expire = active && timeout_limit_i != '0 && idle_ticks_q >= timeout_limit_i;
+  // Expiry is taken from registers only, and a pop in the same cycle gives way to it. A count
+  // that fails its parity check expires nothing and starts again from zero, which can only
+  // delay the timeout.
+  assign expire = ticks_ok && active && timeout_limit_i != '0 && idle_ticks_q >= timeout_limit_i;
   assign expire_held = expire && fwd_free;
 
   always_comb begin
-    if (!active || progress || expire) begin
+    if (!ticks_ok || !active || progress || expire) begin
       idle_ticks_d = '0;
     end else if (tick_i && idle_ticks_q != '1) begin
       idle_ticks_d = idle_ticks_q + ticks_t'(1);
@@ -263,7 +274,19 @@ module wwk_input_port #(
     end
   end
 
+  wwk_parity_reg #(
+      .Width    (TimeoutW),
+      .TmrEnable(Cfg.TmrEnable)
+  ) u_idle_ticks (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (idle_ticks_d),
+      .q_o   (idle_ticks_q),
+      .ok_o  (ticks_ok)
+  );
+
   assign timeout_o = expire;
+  assign parity_err_o = !ticks_ok;
 
   // LOOKUP RESPONSE
   logic       rsp_hit;
@@ -277,12 +300,10 @@ module wwk_input_port #(
   assign held_logical = held_header_q >= HdrLogicalFirst;
 
   // FORWARD
-  logic      grant_accept;
-  logic      take_discard;
-  logic      strip_pop;
-  logic      send_now;
-  port_idx_t room_port;
-  logic      room;
+  logic grant_accept;
+  logic take_discard;
+  logic strip_pop;
+  logic send_now;
 
   assign grant_accept = alloc_rsp_i.grant && fwd_free && req_state_q == ReqWait && !expire;
   assign take_discard = fwd_free && (req_state_q == ReqDiscard
@@ -291,44 +312,22 @@ module wwk_input_port #(
   // While free, the head is the first stored character of the held packet.
   assign strip_pop = fwd_free && req_state_q == ReqWait && strip_q && !buf_empty;
 
-  // In the grant cycle the granted port is used before target_q holds it.
-  assign room_port = fwd_free ? alloc_rsp_i.port : target_q;
-  assign room = room_port < port_idx_t'(NumPorts) && out_room_i[room_port];
-
   assign send_now = (grant_accept && !strip_q) || (fwd_send && !expire);
-  assign fwd_valid_o = send_now && !buf_empty && room;
+  assign fwd_valid_o = send_now && !buf_empty && room_i;
   assign fwd_char_o = head_char;
-  assign pop = fwd_valid_o || strip_pop || (fwd_drop && !buf_empty);
+  assign pop = fwd_valid_o || strip_pop || (fwd_drop_q && !buf_empty);
 
   // A grant that is not taken is handed straight back, so no output stays owned.
   assign abandon_o = (alloc_rsp_i.grant && !grant_accept) || (fwd_send && expire);
 
+  // Sending ends with the output's release or close at the same edge as the end marker or the
+  // abandon, so only the drop mode needs a next state.
   always_comb begin
-    fwd_state_d = fwd_state_q;
-    target_d = target_q;
-    case (fwd_state_q)
-      FwdFree: begin
-        if (grant_accept) begin
-          target_d = alloc_rsp_i.port;
-          fwd_state_d = (fwd_valid_o && head_char.flag) ? FwdFree : FwdSend;
-        end else if (take_discard) begin
-          fwd_state_d = FwdDrop;
-        end
-      end
-      FwdSend: begin
-        if (abandon_o) begin
-          fwd_state_d = FwdDrop;
-        end else if (fwd_valid_o && head_char.flag) begin
-          fwd_state_d = FwdFree;
-        end
-      end
-      FwdDrop: begin
-        if (pop && head_char.flag) begin
-          fwd_state_d = FwdFree;
-        end
-      end
-      default: fwd_state_d = FwdFree;
-    endcase
+    if (fwd_drop_q) begin
+      fwd_drop_d = !(pop && head_char.flag);
+    end else begin
+      fwd_drop_d = take_discard || (fwd_send && expire);
+    end
   end
 
   // REQUEST STATE
@@ -448,25 +447,15 @@ module wwk_input_port #(
 
   // PROTECTED REGISTERS
   typedef struct packed {
-    rx_state_e        rx_state;
-    logic             rx_ready;
-    ptr_t             wr_ptr;
-    logic [Depth-1:0] flag;         // an upset end marker would misroute every later packet
-    req_state_e       req_state;
-    header_t          held_header;
-    logic             strip;
-    fwd_state_e       fwd_state;
-    ptr_t             rd_ptr;
-    port_idx_t        target;
-    ticks_t           idle_ticks;
+    rx_state_e  rx_state;
+    fill_t      fill_flags;   // an upset end marker would misroute every later packet
+    req_state_e req_state;
+    header_t    held_header;
+    logic       strip;
+    logic       fwd_drop;
   } ctrl_regs_t;
 
-  localparam ctrl_regs_t CtrlReset = '{
-      rx_state: RxHeader,
-      req_state: ReqIdle,
-      fwd_state: FwdFree,
-      default: '0
-  };
+  localparam ctrl_regs_t CtrlReset = '{rx_state: RxHeader, req_state: ReqIdle, default: '0};
 
   ctrl_regs_t                          ctrl_d;
   logic       [$bits(ctrl_regs_t)-1:0] ctrl_bits;
@@ -474,16 +463,11 @@ module wwk_input_port #(
 
   assign ctrl_d = '{
           rx_state: rx_state_d,
-          rx_ready: rx_ready_d,
-          wr_ptr: wr_ptr_d,
-          flag: flag_d,
+          fill_flags: fill_flags_d,
           req_state: req_state_d,
           held_header: held_header_d,
           strip: strip_d,
-          fwd_state: fwd_state_d,
-          rd_ptr: rd_ptr_d,
-          target: target_d,
-          idle_ticks: idle_ticks_d
+          fwd_drop: fwd_drop_d
       };
 
   wwk_tmr_reg #(
@@ -500,24 +484,17 @@ module wwk_input_port #(
 
   assign ctrl_q = ctrl_regs_t'(ctrl_bits);
   assign rx_state_q = ctrl_q.rx_state;
-  assign rx_ready_q = ctrl_q.rx_ready;
-  assign wr_ptr_q = ctrl_q.wr_ptr;
-  assign flag_q = ctrl_q.flag;
+  assign fill_flags_q = ctrl_q.fill_flags;
   assign req_state_q = ctrl_q.req_state;
   assign held_header_q = ctrl_q.held_header;
   assign strip_q = ctrl_q.strip;
-  assign fwd_state_q = ctrl_q.fwd_state;
-  assign rd_ptr_q = ctrl_q.rd_ptr;
-  assign target_q = ctrl_q.target;
-  assign idle_ticks_q = ctrl_q.idle_ticks;
-
-  assign rx_ready_o = rx_ready_q;
+  assign fwd_drop_q = ctrl_q.fwd_drop;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   initial begin
-    assert (Depth >= 2 && (Depth & (Depth - 1)) == 0)
-    else $fatal(1, "input buffer depth %0d is not a power of two", Depth);
+    assert (Depth >= 2)
+    else $fatal(1, "input buffer depth %0d is below two", Depth);
     assert (PortIndex < NumPorts)
     else $fatal(1, "port index %0d out of range", PortIndex);
   end
@@ -554,9 +531,15 @@ module wwk_input_port #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> !buf_empty)
   else $error("input %0d buffer underflow", PortIndex);
 
-  a_fill_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fill <= ptr_t'(Depth))
-  else $error("input %0d buffer fill out of range", PortIndex);
+  a_fill_marked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> buf_started)
+  else $error("input %0d buffer lost its fill mark", PortIndex);
+
+  a_write_at_level :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_write |-> $onehot(
+      write_onehot[Depth-1:0]
+  ))
+  else $error("input %0d buffer write outside the entries", PortIndex);
 
   // Receive handshake
   // Checked one edge late because a reset held from time zero has no falling edge.
@@ -591,13 +574,11 @@ module wwk_input_port #(
   // Forwarding
   a_free_means_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fwd_state_q == FwdFree && req_state_q == ReqIdle |-> buf_empty)
+      fwd_free && req_state_q == ReqIdle |-> buf_empty)
   else $error("input %0d holds characters of no packet", PortIndex);
 
   a_fwd_owns_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fwd_valid_o |-> (fwd_state_q == FwdSend && out_room_i[target_q])
-      || (alloc_rsp_i.grant && out_room_i[alloc_rsp_i.port]))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_valid_o |-> owned_i && room_i)
   else $error("input %0d wrote an output it does not own or that has no room", PortIndex);
 
   a_fwd_or_abandon :
@@ -605,21 +586,24 @@ module wwk_input_port #(
   else $error("input %0d wrote and abandoned in one cycle", PortIndex);
 
   a_abandon_cause :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      abandon_o |-> alloc_rsp_i.grant || fwd_state_q == FwdSend)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abandon_o |-> owned_i)
   else $error("input %0d abandoned an output it does not hold", PortIndex);
+
+  // The send state is read from the allocator's owner registers, so their timing is checked.
+  a_owned_until_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      owned_i && !(fwd_valid_o && head_char.flag) && !abandon_o |=> owned_i)
+  else $error("input %0d lost its output before the end marker", PortIndex);
+
+  a_drop_owns_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fwd_drop_q |-> !owned_i || alloc_rsp_i.grant)
+  else $error("input %0d drops while it owns an output", PortIndex);
 
   a_one_target :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc_rsp_i.grant && fwd_state_q != FwdFree |-> abandon_o)
+      alloc_rsp_i.grant && !fwd_free |-> abandon_o)
   else $error("input %0d kept a second output", PortIndex);
-
-  a_target_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fwd_state_q == FwdSend |=> fwd_state_q != FwdSend || $stable(
-      target_q
-  ))
-  else $error("input %0d changed target while sending", PortIndex);
 
   a_grant_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -682,6 +666,11 @@ module wwk_input_port #(
       lookup_req_o.valid |-> lookup_req_o.header >= HdrLogicalFirst
       && lookup_req_o.header <= HdrLogicalLast)
   else $error("input %0d looked up a non-logical header", PortIndex);
+
+  // Timeout count
+  a_parity_no_expire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) parity_err_o |-> !timeout_o)
+  else $error("input %0d timed out on a count that failed its check", PortIndex);
 `endif
 
 endmodule

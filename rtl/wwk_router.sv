@@ -65,6 +65,8 @@ module wwk_router
   logic        [NumPorts-1:0]            wr_valid;
   logic        [NumPorts-1:0]            wr_abandon;
   logic        [NumPorts-1:0]            out_room;
+  logic        [NumPorts-1:0]            in_owned;
+  logic        [NumPorts-1:0]            in_room;
   logic        [NumPorts-1:0]            out_owned;
   logic        [NumPorts-1:0]            out_closing;
   logic        [NumPorts-1:0][PortW-1:0] out_owner;
@@ -72,6 +74,8 @@ module wwk_router
   logic        [NumPorts-1:0]            out_close;
   logic        [NumPorts-1:0]            timeout_event;
   logic        [NumPorts-1:0]            invalid_event;
+  logic        [NumPorts-1:0]            input_parity_err;
+  logic                                  alloc_parity_err;
   logic                                  ecc_corrected;
   logic                                  ecc_uncorrectable;
   logic        [TableIndexW-1:0]         ecc_index;
@@ -125,9 +129,11 @@ module wwk_router
         .fwd_char_o     (fwd_char[port]),
         .fwd_valid_o    (fwd_valid[port]),
         .abandon_o      (fwd_abandon[port]),
-        .out_room_i     (out_room),
+        .owned_i        (in_owned[port]),
+        .room_i         (in_room[port]),
         .timeout_o      (timeout_event[port]),
         .invalid_addr_o (invalid_event[port]),
+        .parity_err_o   (input_parity_err[port]),
         .tmr_err_o      (input_tmr_err[port])
     );
   end
@@ -172,7 +178,8 @@ module wwk_router
       .out_owned_o  (out_owned),
       .out_closing_o(out_closing),
       .out_owner_o  (out_owner),
-      .tmr_err_o    (unit_tmr_err[1])
+      .tmr_err_o    (unit_tmr_err[1]),
+      .parity_err_o (alloc_parity_err)
   );
 
   // CROSSBAR
@@ -184,9 +191,12 @@ module wwk_router
       .in_abandon_i (fwd_abandon),
       .out_owned_i  (out_owned),
       .out_owner_i  (out_owner),
+      .out_room_i   (out_room),
       .out_char_o   (wr_char),
       .out_valid_o  (wr_valid),
-      .out_abandon_o(wr_abandon)
+      .out_abandon_o(wr_abandon),
+      .in_owned_o   (in_owned),
+      .in_room_o    (in_room)
   );
 
   // OUTPUT PORTS
@@ -291,7 +301,7 @@ module wwk_router
           timeout: timeout_event,
           invalid_addr: invalid_event,
           cmd_dropped: cmd_dropped,
-          parity_err: 1'b0
+          parity_err: alloc_parity_err || (|input_parity_err)
       };
 
   wwk_fault_manager #(
@@ -349,6 +359,28 @@ module wwk_router
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         fwd_valid[port] || fwd_abandon[port] |-> $onehot(owned_by_input))
     else $error("input %0d forwards or abandons without owning an output", port);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        fwd_valid[port] |-> |(owned_by_input & out_room))
+    else $error("input %0d forwards to an output without room", port);
+
+    // The owner registers load at the edge that raises the grant response.
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        alloc_rsp[port].grant |-> $onehot(owned_by_input))
+    else $error("input %0d granted before its output is owned", port);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        owned_by_input == '0 ##1 owned_by_input != '0 |-> alloc_rsp[port].grant)
+    else $error("input %0d came to own an output without a grant", port);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (fwd_valid[port] && fwd_char[port].flag) || fwd_abandon[port] |=> owned_by_input == '0)
+    else $error("input %0d kept its output after the end marker or the abandon", port);
+
+    // An input keeps its output until it is released, and never moves to another one.
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        owned_by_input != '0 |=> owned_by_input == '0 || $stable(owned_by_input))
+    else $error("input %0d moved to another output while sending", port);
   end
 `endif
 
