@@ -11,6 +11,7 @@ module wwk_alloc_grant #(
     input  logic [   PortW-1:0]            select_input_i,
     input  logic [NumPorts-1:0]            select_candidates_i,
     input  logic [NumPorts-1:0]            slot_valid_i,
+    input  logic                           select_ok_i,          // parity holds
     // PORT STATE
     input  logic [NumPorts-1:0]            link_sampled_i,       // link state of the previous cycle
     input  logic [NumPorts-1:0]            link_up_i,
@@ -30,21 +31,23 @@ module wwk_alloc_grant #(
 );
 
   localparam int unsigned IndexRange = 2 ** PortW;
-  localparam int unsigned OwnW = 2 * NumPorts + NumPorts * PortW;
+  localparam int unsigned Codes = NumPorts + 2;  // owners, free and closing
+  localparam int unsigned StateW = (Codes > 4) ? $clog2(Codes) : 3;
+  localparam logic [StateW-1:0] StateFree = StateW'(2 ** StateW - 2);
+  localparam logic [StateW-1:0] StateClosing = StateW'(2 ** StateW - 1);
 
-  logic [  NumPorts-1:0]            owned_q;
-  logic [  NumPorts-1:0]            owned_d;
-  logic [  NumPorts-1:0]            closing_q;
-  logic [  NumPorts-1:0]            closing_d;
-  logic [  NumPorts-1:0][PortW-1:0] owner_q;
-  logic [  NumPorts-1:0][PortW-1:0] owner_d;
-  logic [  NumPorts-1:0]            window_q;  // ports after the last one granted
-  logic [  NumPorts-1:0]            window_d;
-  logic [  NumPorts-1:0]            available;
-  logic [IndexRange-1:0]            slot_valid_range;
-  logic                             slot_still_valid;
-  logic                             port_found;
-  logic [  NumPorts-1:0]            port_onehot;
+  logic [  NumPorts-1:0][StateW-1:0] state_q;  // owner, free or closing, per output
+  logic [  NumPorts-1:0][StateW-1:0] state_d;
+  logic [  NumPorts-1:0]             owned;
+  logic [  NumPorts-1:0]             closing;
+  logic [  NumPorts-1:0]             window_q;  // ports after the last one granted
+  logic [  NumPorts-1:0]             window_d;
+  logic [  NumPorts-1:0]             available;
+  logic [IndexRange-1:0]             slot_valid_range;
+  logic                              slot_still_valid;
+  logic                              selection_usable;
+  logic                              port_found;
+  logic [  NumPorts-1:0]             port_onehot;
 
   // PORT CHOICE
   // Only ports of the registered candidate vector are offered, never one that became free
@@ -57,7 +60,6 @@ module wwk_alloc_grant #(
   // so the codec pins reach the ownership registers through one gate and never the select
   // stage. A choice whose link has just gone down grants nothing, and the request is selected
   // again in the next cycle.
-  assign free_o    = ~owned_q & ~closing_q;
   assign available = select_candidates_i & link_sampled_i;
 
   always_comb begin
@@ -79,10 +81,12 @@ module wwk_alloc_grant #(
   );
 
   // The one-hot choice is zero when no port is found, so the grant qualifier needs only the
-  // early terms and the select stage sees the taken port sooner.
-  assign attempt_o      = select_valid_i & slot_still_valid & port_found;
-  assign grant_o        = attempt_o & |(port_onehot & link_up_i);
-  assign grant_onehot_o = (select_valid_i & slot_still_valid) ? port_onehot : '0;
+  // early terms and the select stage sees the taken port sooner. The parity check joins these
+  // early terms, so a failed check stops the grant without lengthening the port choice.
+  assign selection_usable = select_valid_i & slot_still_valid & select_ok_i;
+  assign attempt_o        = selection_usable & port_found;
+  assign grant_o          = attempt_o & |(port_onehot & link_up_i);
+  assign grant_onehot_o   = selection_usable ? port_onehot : '0;
 
   // ROTATION WINDOW
   // Held as a mask rather than a port index, so the search needs no decode. It is not
@@ -96,53 +100,72 @@ module wwk_alloc_grant #(
   end
 
   // OWNERSHIP
+  // Each output holds one code: the index of its owner, or the two top codes for free and
+  // closing. No owner index has both top bits set, so free and owned are decoded from three
+  // bits instead of the whole code, which keeps the free vector early for the select stage.
+  // The owner pins show the low bits of the code, which are meaningful only while the output
+  // is owned.
   always_comb begin
-    owned_d   = owned_q;
-    closing_d = closing_q;
-    owner_d   = owner_q;
+    logic special;
     for (int unsigned port = 0; port < NumPorts; port++) begin
-      if (out_close_i[port] && owned_q[port]) begin
-        owned_d[port]   = 1'b0;
-        closing_d[port] = 1'b1;
+      special           = state_q[port][StateW-1] & state_q[port][StateW-2];
+      owned[port]       = ~special;
+      closing[port]     = special & state_q[port][0];
+      free_o[port]      = special & ~state_q[port][0];
+      out_owner_o[port] = state_q[port][PortW-1:0];
+    end
+  end
+
+  always_comb begin
+    state_d = state_q;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      if (out_close_i[port] && owned[port]) begin
+        state_d[port] = StateClosing;
       end
       if (out_release_i[port]) begin
-        owned_d[port]   = 1'b0;
-        closing_d[port] = 1'b0;
+        state_d[port] = StateFree;
       end
       if (grant_o && grant_onehot_o[port]) begin
-        owned_d[port] = 1'b1;
-        owner_d[port] = select_input_i;
+        state_d[port]            = '0;
+        state_d[port][PortW-1:0] = select_input_i;
       end
     end
   end
 
   wwk_tmr_reg #(
-      .Width    (OwnW),
-      .TmrEnable(Cfg.TmrEnable)
+      .Width     (NumPorts * StateW),
+      .TmrEnable (Cfg.TmrEnable),
+      .ResetValue({NumPorts{StateFree}})
   ) u_ownership (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .d_i   ({owned_d, closing_d, owner_d}),
-      .q_o   ({owned_q, closing_q, owner_q}),
+      .d_i   (state_d),
+      .q_o   (state_q),
       .err_o (tmr_err_o)
   );
 
-  assign out_owned_o   = owned_q;
-  assign out_closing_o = closing_q;
-  assign out_owner_o   = owner_q;
+  assign out_owned_o   = owned;
+  assign out_closing_o = closing;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  initial begin
+    assert (NumPorts <= 3 * 2 ** (StateW - 2))
+    else $fatal(1, "an owner index has both top bits of the ownership code set");
+  end
+
   for (genvar port = 0; port < NumPorts; port++) begin : gen_check
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !(owned_q[port] && closing_q[port]))
-    else $error("output %0d both owned and closing", port);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        state_q[port] < StateW'(NumPorts) || state_q[port] == StateFree ||
+        state_q[port] == StateClosing)
+    else $error("output %0d holds an unused ownership code", port);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        out_close_i[port] |-> owned_q[port] && !out_release_i[port])
+        out_close_i[port] |-> owned[port] && !out_release_i[port])
     else $error("close of output %0d that is not owned", port);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        out_release_i[port] |-> owned_q[port] || closing_q[port])
+        out_release_i[port] |-> owned[port] || closing[port])
     else $error("release of output %0d that is free", port);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -153,6 +176,10 @@ module wwk_alloc_grant #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant_onehot_o))
   else $error("port choice is not one-hot");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !select_ok_i |-> !attempt_o && grant_onehot_o == '0)
+  else $error("grant attempted from a selection that failed its parity check");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       grant_o |-> grant_onehot_o == NumPorts'(1'b1) << grant_port_o)

@@ -11,7 +11,7 @@ module wwk_alloc_list #(
     input  logic [NumPorts-1:0]               high_i,
     input  logic [NumPorts-1:0]               drop_i,
     input  logic                              grant_i,
-    input  logic                              grant_stopped_i,      // live link stopped the grant
+    input  logic                              select_hold_i,        // select nothing in this cycle
     input  logic [NumPorts-1:0][NumPorts-1:0] masks_i,
     // PORTS
     input  logic [NumPorts-1:0]               port_ready_i,         // free, up and enabled
@@ -23,6 +23,7 @@ module wwk_alloc_list #(
     output logic                              select_valid_o,
     output logic [   PortW-1:0]               select_input_o,
     output logic [NumPorts-1:0]               select_candidates_o,
+    output logic                              select_ok_o,          // parity holds
     // LIST CONTENTS
     output logic [NumPorts-1:0]               entry_valid_o,
     output logic [NumPorts-1:0][   PortW-1:0] entry_input_o,
@@ -31,7 +32,6 @@ module wwk_alloc_list #(
 
   localparam int unsigned IndexRange = 2 ** PortW;
   localparam int unsigned ListW = NumPorts * (PortW + 1);
-  localparam int unsigned SelectW = 1 + PortW + NumPorts;
   localparam int unsigned GroupSize = 4;  // positions per step of the compaction rank
 
   logic [  NumPorts-1:0]               entry_valid_q;
@@ -58,7 +58,7 @@ module wwk_alloc_list #(
   logic [  NumPorts-1:0]               packed_valid;
   logic [  NumPorts-1:0][   PortW-1:0] packed_input;
   logic [           2:0]               list_err;
-  logic [           2:0]               select_err;
+  logic [           2:0]               candidates_err;
 
   // POSITION DECODE
   // Decoded from the list registers early in the cycle. The late eligibility bits then pass
@@ -122,18 +122,34 @@ module wwk_alloc_list #(
 
   // A grant stopped by the live link leaves its entry out of this selection, so a younger
   // request could take a port the older one lists. Nothing is selected in that cycle, and
-  // the older entry is searched again in the next.
-  assign select_valid_d = any_found & ~grant_stopped_i;
+  // the older entry is searched again in the next. The same holds in a cycle whose link sample
+  // fails its parity check, because the selection reads that sample.
+  assign select_valid_d = any_found & ~select_hold_i;
 
-  wwk_tmr_reg #(
-      .Width    (SelectW),
+  // SELECT REGISTERS
+  // Valid and input are rewritten every cycle, so parity stands in for TMR. The candidates are
+  // the latest signals of the cycle, and a parity tree behind them would leave no setup slack,
+  // so they stay in TMR.
+  wwk_parity_reg #(
+      .Width    (1 + PortW),
       .TmrEnable(Cfg.TmrEnable)
   ) u_select (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .d_i   ({select_valid_d, select_input_d, select_candidates_d}),
-      .q_o   ({select_valid_o, select_input_o, select_candidates_o}),
-      .err_o (select_err)
+      .d_i   ({select_valid_d, select_input_d}),
+      .q_o   ({select_valid_o, select_input_o}),
+      .ok_o  (select_ok_o)
+  );
+
+  wwk_tmr_reg #(
+      .Width    (NumPorts),
+      .TmrEnable(Cfg.TmrEnable)
+  ) u_candidates (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (select_candidates_d),
+      .q_o   (select_candidates_o),
+      .err_o (candidates_err)
   );
 
   // COMPACTION
@@ -211,7 +227,7 @@ module wwk_alloc_list #(
 
   assign entry_valid_o = entry_valid_q;
   assign entry_input_o = entry_input_q;
-  assign tmr_err_o     = list_err | select_err;
+  assign tmr_err_o     = list_err | candidates_err;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

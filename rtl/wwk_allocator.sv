@@ -20,12 +20,12 @@ module wwk_allocator #(
     output logic       [NumPorts-1:0]            out_owned_o,
     output logic       [NumPorts-1:0]            out_closing_o,
     output logic       [NumPorts-1:0][PortW-1:0] out_owner_o,
-    output logic       [         2:0]            tmr_err_o
+    output logic       [         2:0]            tmr_err_o,
+    output logic                                 parity_err_o    // a check failed
 );
 
   localparam int unsigned IndexRange = 2 ** PortW;
   localparam int unsigned AgingW = (Cfg.AgingLimit > 1) ? $clog2(Cfg.AgingLimit) : 1;
-  localparam int unsigned ResponseW = 1 + 2 * PortW + 2 * NumPorts;
 
   // REQUEST FIELDS
   logic [NumPorts-1:0] load;
@@ -35,12 +35,14 @@ module wwk_allocator #(
   logic [NumPorts-1:0][NumPorts-1:0] load_mask;
 
   // SLOTS
+  // An empty slot holds the response to its last request in its listed and high bits.
   logic [NumPorts-1:0] slot_valid_q;
   logic [NumPorts-1:0] slot_valid_d;
-  logic [NumPorts-1:0] slot_listed_q;
+  logic [NumPorts-1:0] slot_listed_q;  // grant or retry in an empty slot
   logic [NumPorts-1:0] slot_listed_d;
-  logic [NumPorts-1:0] slot_high_q;
+  logic [NumPorts-1:0] slot_high_q;  // grant or invalid in an empty slot
   logic [NumPorts-1:0] slot_high_d;
+  logic [NumPorts-1:0] slot_listed;
   logic [NumPorts-1:0][NumPorts-1:0] slot_mask_q;  // parity protected, not triplicated
   logic [NumPorts-1:0] slot_parity_q;
   logic [NumPorts-1:0] parity_fail;
@@ -66,6 +68,8 @@ module wwk_allocator #(
   logic [NumPorts-1:0][PortW-1:0] entry_input;
   logic grant;
   logic grant_attempt;
+  logic select_ok;
+  logic select_hold;
   logic [PortW-1:0] grant_port;
   logic [NumPorts-1:0] grant_onehot;
   logic [NumPorts-1:0] port_free;
@@ -79,9 +83,7 @@ module wwk_allocator #(
   logic promote;
 
   // RESPONSES
-  logic grant_valid_q;
-  logic [PortW-1:0] grant_input_q;
-  logic [PortW-1:0] grant_port_q;
+  logic [NumPorts-1:0] grant_q;
   logic [NumPorts-1:0] invalid_q;
   logic [NumPorts-1:0] invalid_d;
   logic [NumPorts-1:0] retry_q;
@@ -91,9 +93,8 @@ module wwk_allocator #(
   logic [2:0] list_err;
   logic [2:0] grant_err;
   logic [2:0] aging_err;
-  logic [2:0] link_err;
+  logic link_ok;
   logic [NumPorts-1:0] link_up_q;
-  logic [2:0] response_err;
 
   always_comb begin
     for (int unsigned input_index = 0; input_index < NumPorts; input_index++) begin
@@ -126,7 +127,7 @@ module wwk_allocator #(
   end
 
   // INTAKE
-  assign intake_ready = slot_valid_q & ~slot_listed_q & arm & ~drop;
+  assign intake_ready = slot_valid_q & ~slot_listed & arm & ~drop;
 
   wwk_alloc_rotate #(
       .Width(NumPorts)
@@ -154,7 +155,7 @@ module wwk_allocator #(
     high_range[NumPorts-1:0] = slot_high_q;
   end
 
-  assign low_waiting = |(slot_listed_q & ~slot_high_q);
+  assign low_waiting = |(slot_listed & ~slot_high_q);
   assign high_counted = grant && high_range[select_input] && low_waiting;
   assign promote = high_counted && 32'(aging_count_q) + 1 >= Cfg.AgingLimit;
 
@@ -179,12 +180,21 @@ module wwk_allocator #(
   );
 
   // SLOT STATE
+  // A removed slot keeps its response for one cycle in the listed and high bits, and the
+  // response pins decode it from there. This writes the grant at the same edge as the owner of
+  // the output. An empty slot clears the response in the next cycle. Priority is read only for
+  // listed slots, so its bit needs no qualifier.
+  assign slot_listed = slot_valid_q & slot_listed_q;
+  assign grant_q     = ~slot_valid_q & slot_listed_q & slot_high_q;
+  assign retry_q     = ~slot_valid_q & slot_listed_q & ~slot_high_q;
+  assign invalid_q   = ~slot_valid_q & ~slot_listed_q & slot_high_q;
+
   always_comb begin
     slot_valid_d  = slot_valid_q;
-    slot_listed_d = slot_listed_q;
-    slot_high_d   = slot_high_q;
+    slot_listed_d = slot_listed;
+    slot_high_d   = slot_valid_q & slot_high_q;
     for (int unsigned input_index = 0; input_index < NumPorts; input_index++) begin
-      if (promote && slot_listed_q[input_index]) begin
+      if (promote && slot_listed[input_index]) begin
         slot_high_d[input_index] = 1'b1;
       end
       if (intake_onehot[input_index]) begin
@@ -192,7 +202,8 @@ module wwk_allocator #(
       end
       if (remove[input_index]) begin
         slot_valid_d[input_index]  = 1'b0;
-        slot_listed_d[input_index] = 1'b0;
+        slot_listed_d[input_index] = granted[input_index] | retry_d[input_index];
+        slot_high_d[input_index]   = granted[input_index] | invalid_d[input_index];
       end
       if (load[input_index]) begin
         slot_valid_d[input_index]  = 1'b1;
@@ -227,7 +238,8 @@ module wwk_allocator #(
   // The select stage and the port choice read link state sampled on entry, which keeps the
   // codec pins off their paths. The grant stage still checks the pins, so a port whose link has
   // just gone down is never granted, and a port whose link returns is chosen from the next cycle.
-  wwk_tmr_reg #(
+  // The sample is taken again every cycle, so parity stands in for TMR.
+  wwk_parity_reg #(
       .Width    (NumPorts),
       .TmrEnable(Cfg.TmrEnable)
   ) u_link (
@@ -235,23 +247,30 @@ module wwk_allocator #(
       .rst_ni(rst_ni),
       .d_i   (link_up_i),
       .q_o   (link_up_q),
-      .err_o (link_err)
+      .ok_o  (link_ok)
   );
+
+  // PARITY CHECKS
+  // A failed check of the select registers or of the link sample stops the grant of this
+  // cycle, and the selected entry stays listed. A failed link check also holds the selection,
+  // which reads the sample, so the entry is selected again in the next cycle.
+  assign select_hold  = (grant_attempt & ~grant) | ~link_ok;
+  assign parity_err_o = ~select_ok | ~link_ok | (|parity_fail);
 
   // SELECT STAGE
   // The list takes the port granted in this cycle out of these for the next selection.
-  assign port_ready = port_free & link_up_q & port_enable_i;
+  assign port_ready   = port_free & link_up_q & port_enable_i;
 
   wwk_alloc_list #(
       .Cfg(Cfg)
   ) u_list (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .listed_i           (slot_listed_q),
+      .listed_i           (slot_listed),
       .high_i             (slot_high_q),
       .drop_i             (drop),
       .grant_i            (grant_attempt),
-      .grant_stopped_i    (grant_attempt & ~grant),
+      .select_hold_i      (select_hold),
       .masks_i            (slot_mask_q),
       .port_ready_i       (port_ready),
       .port_taken_i       (grant_onehot),
@@ -260,6 +279,7 @@ module wwk_allocator #(
       .select_valid_o     (select_valid),
       .select_input_o     (select_input),
       .select_candidates_o(select_candidates),
+      .select_ok_o        (select_ok),
       .entry_valid_o      (entry_valid),
       .entry_input_o      (entry_input),
       .tmr_err_o          (list_err)
@@ -275,6 +295,7 @@ module wwk_allocator #(
       .select_input_i     (select_input),
       .select_candidates_i(select_candidates),
       .slot_valid_i       (slot_valid_q),
+      .select_ok_i        (select_ok & link_ok),
       .link_sampled_i     (link_up_q),
       .link_up_i          (link_up_i),
       .out_release_i      (out_release_i),
@@ -291,28 +312,16 @@ module wwk_allocator #(
   );
 
   // RESPONSES
-  wwk_tmr_reg #(
-      .Width    (ResponseW),
-      .TmrEnable(Cfg.TmrEnable)
-  ) u_response (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   ({grant, select_input, grant_port, invalid_d, retry_d}),
-      .q_o   ({grant_valid_q, grant_input_q, grant_port_q, invalid_q, retry_q}),
-      .err_o (response_err)
-  );
-
   always_comb begin
     for (int unsigned input_index = 0; input_index < NumPorts; input_index++) begin
       rsp_o[input_index]         = '0;
-      rsp_o[input_index].grant   = grant_valid_q & (grant_input_q == PortW'(input_index));
-      rsp_o[input_index].port    = grant_port_q;
+      rsp_o[input_index].grant   = grant_q[input_index];
       rsp_o[input_index].invalid = invalid_q[input_index];
       rsp_o[input_index].retry   = retry_q[input_index];
     end
   end
 
-  assign tmr_err_o = slot_err | list_err | grant_err | aging_err | link_err | response_err;
+  assign tmr_err_o = slot_err | list_err | grant_err | aging_err;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -330,15 +339,22 @@ module wwk_allocator #(
   logic                rsp_any_grant;
   logic [NumPorts-1:0] rsp_port_onehot;
 
+  // The response carries no port, so the port granted is taken from inside.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_port <= '0;
+    end else begin
+      rsp_port <= grant_port;
+    end
+  end
+
   always_comb begin
-    rsp_port  = '0;
     rsp_input = '0;
     for (int unsigned input_index = 0; input_index < NumPorts; input_index++) begin
       rsp_grant[input_index]   = rsp_o[input_index].grant;
       rsp_invalid[input_index] = rsp_o[input_index].invalid;
       rsp_retry[input_index]   = rsp_o[input_index].retry;
       if (rsp_o[input_index].grant) begin
-        rsp_port  = rsp_o[input_index].port;
         rsp_input = PortW'(input_index);
       end
     end
@@ -359,7 +375,7 @@ module wwk_allocator #(
       past_port_ready  <= '0;
     end else begin
       past_slot_valid  <= slot_valid_q;
-      past_slot_listed <= slot_listed_q;
+      past_slot_listed <= slot_listed;
       past_port_ready  <= ~out_owned_o & ~out_closing_o & link_up_i;
     end
   end
@@ -373,9 +389,9 @@ module wwk_allocator #(
   always_comb begin
     owner_clash = 1'b0;
     for (int unsigned position = 0; position < NumPorts; position++) begin
-      entry_listed[position] = entry_valid[position] && slot_listed_q[entry_input[position]];
+      entry_listed[position] = entry_valid[position] && slot_listed[entry_input[position]];
     end
-    list_error = $countones(entry_listed) != $countones(slot_listed_q);
+    list_error = $countones(entry_listed) != $countones(slot_listed);
     for (int unsigned first = 0; first < NumPorts; first++) begin
       if (entry_listed[first]) begin
         list_error |= !slot_valid_q[entry_input[first]];
@@ -409,13 +425,13 @@ module wwk_allocator #(
   logic                              age_violation;
   logic                              offer_violation;
 
-  assign age_entering = slot_listed_q & ~age_listed_q;
+  assign age_entering = slot_listed & ~age_listed_q;
 
   always_comb begin
     for (int unsigned older = 0; older < NumPorts; older++) begin
       for (int unsigned younger = 0; younger < NumPorts; younger++) begin
         if (age_entering[younger]) begin
-          age_older[older][younger] = slot_listed_q[older] & ~age_entering[older];
+          age_older[older][younger] = slot_listed[older] & ~age_entering[older];
         end else if (age_entering[older]) begin
           age_older[older][younger] = 1'b0;
         end else begin
@@ -458,9 +474,9 @@ module wwk_allocator #(
       claimed_q        <= '0;
       offered_q        <= '0;
     end else begin
-      age_listed_q     <= slot_listed_q;
+      age_listed_q     <= slot_listed;
       age_older_q      <= age_older;
-      prior_listed_q   <= slot_listed_q;
+      prior_listed_q   <= slot_listed;
       prior_high_q     <= slot_high_q;
       prior_withdraw_q <= withdraw;
       prior_usable_q   <= ~out_owned_o & ~out_closing_o & link_up_q & port_enable_i;
@@ -489,7 +505,7 @@ module wwk_allocator #(
     else $error("input %0d loaded a busy slot or an empty mask", input_index);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        slot_listed_q[input_index] && !withdraw[input_index] |-> arm[input_index])
+        slot_listed[input_index] && !withdraw[input_index] |-> arm[input_index])
     else $error("input %0d dropped arm while waiting", input_index);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -531,6 +547,14 @@ module wwk_allocator #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(age_entering))
   else $error("two requests joined the list in one cycle");
+
+  // Parity
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !select_ok || !link_ok |-> !grant)
+  else $error("grant made from a select register or link sample that failed its check");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !select_ok || !link_ok || parity_fail != '0 |-> parity_err_o)
+  else $error("parity failure not reported");
 `endif
 
 endmodule

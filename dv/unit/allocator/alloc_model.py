@@ -11,7 +11,8 @@ CLOSING = 2
 #   round-robin bound of NumPorts - 1 cycles passed over),
 # - the rotation pointer before the first grant after reset,
 # - whether aging promotes at the edge where the count reaches the limit or one cycle later,
-# - whether a slot withdrawn in the cycle its mask empties also pulses invalid,
+# - whether a slot withdrawn in the cycle its mask empties or its mask parity fails also pulses
+#   invalid or retry,
 # - whether the intake spends its turn on a slot removed in that cycle.
 MAX_STATES = 20000
 
@@ -52,6 +53,10 @@ class Inputs:
     up: int
     release: int
     close: int
+    # Upsets of parity-protected registers in this cycle, injected by the testbench
+    select_upset: bool = False  # select registers
+    link_upset: bool = False  # sampled link state
+    mask_upset: int = 0  # slots whose mask or mask parity bit was flipped
 
 
 @dataclass(frozen=True)
@@ -80,6 +85,7 @@ class State:
     intake_wait: tuple
     rsp_grant: tuple | None
     rsp_invalid: int
+    rsp_retry: int
     late_promotion: bool | None  # None until the two readings of the promotion edge differ
     up_sampled: int  # link state as the select stage sees it, one cycle old
 
@@ -119,6 +125,7 @@ class AllocatorModel:
             intake_wait=(0,) * n,
             rsp_grant=None,
             rsp_invalid=0,
+            rsp_retry=0,
             late_promotion=None,
             up_sampled=0,
         )
@@ -136,7 +143,7 @@ class AllocatorModel:
         owned = sum(1 << p for p in range(n) if state.own[p] == OWNED)
         closing = sum(1 << p for p in range(n) if state.own[p] == CLOSING)
         owner = tuple(state.owner[p] if state.own[p] == OWNED else None for p in range(n))
-        return Seen(grant, tuple(port), state.rsp_invalid, 0, owned, closing, owner, 0)
+        return Seen(grant, tuple(port), state.rsp_invalid, state.rsp_retry, owned, closing, owner, 0)
 
     @staticmethod
     def matches(expected, seen):
@@ -220,9 +227,10 @@ class AllocatorModel:
         # GRANT STAGE
         # The port is chosen by the link state of the previous cycle, and the current link
         # state only lets the grant go ahead, so a choice that has just gone down grants nothing.
+        # An upset select register or link sample fails its check, and nothing is granted.
         grant_options = [(None, None)]
         own_free = sum(1 << p for p in range(n) if s.own[p] == FREE)
-        if s.select is not None:
+        if s.select is not None and not x.select_upset and not x.link_upset:
             chosen, candidate = s.select
             if s.valid >> chosen & 1:
                 available = candidate & s.up_sampled & own_free
@@ -241,23 +249,28 @@ class AllocatorModel:
             attempted_port = None if attempt is None else attempt[1]
 
             # REMOVALS
+            # A slot whose mask parity fails is refused with retry, and its mask is not read.
             withdrawn = x.withdraw & s.valid
+            failed = x.mask_upset & s.valid
             emptied = 0
-            for i in bits(s.valid):
+            for i in bits(s.valid & ~failed):
                 if s.mask[i] & x.enable == 0:
                     emptied |= 1 << i
             if granted_input is not None:
                 withdrawn &= ~(1 << granted_input)
                 emptied &= ~(1 << granted_input)
-            both = withdrawn & emptied
-            invalid_options = []
+                failed &= ~(1 << granted_input)
+            refused = emptied | failed
+            both = withdrawn & refused
+            refusal_options = []
             for pick in range(1 << bin(both).count("1")):
                 extra = 0
                 for k, i in enumerate(bits(both)):
                     if pick >> k & 1:
                         extra |= 1 << i
-                invalid_options.append((emptied & ~both) | extra)
-            removed = withdrawn | emptied
+                shown = (refused & ~both) | extra
+                refusal_options.append((shown & emptied, shown & failed))
+            removed = withdrawn | refused
             if granted_input is not None:
                 removed |= 1 << granted_input
 
@@ -282,6 +295,8 @@ class AllocatorModel:
             select = oldest_high if oldest_high is not None else oldest_any
             if attempt is not None and grant is None:
                 select = None  # a stopped grant selects nothing, so no younger request passes the older
+            if x.link_upset:
+                select = None  # the selection would read the upset link sample
 
             # INTAKE
             waiting = [i for i in range(n) if s.valid >> i & 1 and x.arm >> i & 1 and i not in s.order]
@@ -349,7 +364,7 @@ class AllocatorModel:
                 order = tuple(i for i in s.order if not removed >> i & 1)
                 if admitted is not None:
                     order += (admitted,)
-                for (late, promote, count), invalid in product(aging_options, invalid_options):
+                for (late, promote, count), (invalid, retry) in product(aging_options, refusal_options):
                     high = ((s.high | promote) & ~removed & ~x.load) | loaded_high
                     yield State(
                         valid=valid,
@@ -364,6 +379,7 @@ class AllocatorModel:
                         intake_wait=tuple(wait),
                         rsp_grant=grant,
                         rsp_invalid=invalid,
+                        rsp_retry=retry,
                         late_promotion=late,
                         up_sampled=x.up,
                     )

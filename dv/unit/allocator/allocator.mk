@@ -1,6 +1,6 @@
 # SETTINGS
 ALLOC_DIR := dv/unit/allocator
-ALLOC_BUILD ?= build/alloc_tb
+ALLOC_BUILD ?= $(BUILD)/alloc_tb
 ALLOC_SEED ?= 1
 ALLOC_LENGTH ?= 1
 ALLOC_JOBS ?= $(shell nproc)
@@ -13,7 +13,7 @@ include tools/sim.mk
 endif
 
 ALLOC_ROOT := $(abspath .)
-ALLOC_RTL := rtl/wwk_pkg.sv rtl/wwk_tmr_reg.sv rtl/wwk_find_first.sv \
+ALLOC_RTL := rtl/wwk_pkg.sv rtl/wwk_tmr_reg.sv rtl/wwk_parity_reg.sv rtl/wwk_find_first.sv \
 	$(sort $(wildcard rtl/wwk_alloc_*.sv)) rtl/wwk_allocator.sv
 ALLOC_TESTS := $(shell sed -n 's/^async def \(test_[a-z0-9_]*\).*/\1/p' $(ALLOC_DIR)/test_allocator.py)
 ALLOC_PY := $(wildcard $(ALLOC_DIR)/*.py)
@@ -46,8 +46,12 @@ $(ALLOC_BUILD)/wwk_alloc_%.f: $(ALLOC_RTL) $(ALLOC_DIR)/wwk_alloc_harness.sv for
 	@mkdir -p $(@D)
 	@printf '%s\n' $(addprefix -D,$(ALLOC_DEFINES)) $(addprefix $(ALLOC_ROOT)/,$(ALLOC_SOURCES_wwk_alloc_$*)) > $@
 
+# The proof wrapper builds without TMR, so its registers carry no parity to upset.
+ALLOC_TESTS_wwk_alloc_harness := $(ALLOC_TESTS)
+ALLOC_TESTS_wwk_alloc_formal := $(filter-out test_parity_upsets,$(ALLOC_TESTS))
+
 # SIMULATOR RUNS
-alloc_runs := $(foreach top,$(ALLOC_TOPS),$(foreach test,$(ALLOC_TESTS),$(ALLOC_BUILD)/sim/$(top)/$(test)/results.xml))
+alloc_runs := $(foreach top,$(ALLOC_TOPS),$(foreach test,$(ALLOC_TESTS_$(top)),$(ALLOC_BUILD)/sim/$(top)/$(test)/results.xml))
 
 $(ALLOC_BUILD)/sim/%/results.xml: $(ALLOC_PY) $(ALLOC_BUILD)/wwk_alloc_harness.f $(ALLOC_BUILD)/wwk_alloc_formal.f
 	@rm -rf $(@D) && mkdir -p $(@D)
@@ -74,7 +78,7 @@ $(ALLOC_BUILD)/vlt/%/obj/Vtop: $(ALLOC_BUILD)/%.f
 		|| (tail -30 $(@D)/build.log; exit 1)
 	$(MAKE) -s -C $(@D) -f Vtop.mk >> $(@D)/build.log 2>&1 || (tail -30 $(@D)/build.log; exit 1)
 
-alloc_vlt_runs := $(foreach top,$(ALLOC_TOPS),$(foreach test,$(ALLOC_TESTS),$(ALLOC_BUILD)/vlt/$(top)/run/$(test)/results.xml))
+alloc_vlt_runs := $(foreach top,$(ALLOC_TOPS),$(foreach test,$(ALLOC_TESTS_$(top)),$(ALLOC_BUILD)/vlt/$(top)/run/$(test)/results.xml))
 
 define alloc_vlt_rule
 $(ALLOC_BUILD)/vlt/$(1)/run/%/results.xml: $(ALLOC_PY) $(ALLOC_BUILD)/vlt/$(1)/obj/Vtop

@@ -3,7 +3,8 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge
+from cocotb.types import LogicArray
+from cocotb.triggers import FallingEdge, Timer
 
 from alloc_model import CLOSING, FREE, OWNED, AllocatorModel, Inputs, Seen, bits
 
@@ -50,7 +51,12 @@ class Bench:
         self.slot_mask = [0] * self.n
         self.slot_loaded = [False] * self.n
         self.decided = None
+        self.parity_err = getattr(dut, "parity_err_o", None)  # the proof wrapper has no such port
+        self.clear_upsets()
         self.clear_pulses()
+
+    def clear_upsets(self):
+        self.upsets = dict(select_upset=False, link_upset=False, mask_upset=0)
 
     def clear_pulses(self):
         self.load = 0
@@ -95,22 +101,33 @@ class Bench:
         value = handle.value
         if not value.is_resolvable:
             raise AssertionError(f"cycle {self.cycle}: {name} is not a known value ({value})")
-        return value.to_unsigned()
+        return value.to_unsigned() if hasattr(value, "to_unsigned") else int(value)
 
     def sample(self):
+        # The response carries no port. The port granted to an input is the output it owns,
+        # and the bench checks elsewhere that an input never owns two.
         d = self.dut
         n, w = self.n, self.width
         field = (1 << w) - 1
-        ports = self.read(d.grant_port_o, "grant_port_o")
         owners = self.read(d.out_owner_o, "out_owner_o")
+        owned = self.read(d.out_owned_o, "out_owned_o")
+        owner = [owners >> (p * w) & field for p in range(n)]
+        held = [0] * n
+        for p in reversed(range(n)):
+            if owned >> p & 1 and owner[p] < n:
+                held[owner[p]] = p
+        if self.parity_err is not None:
+            # Upsets are injected after this sample, so no check may fail here.
+            flagged = self.read(self.parity_err, "parity_err_o")
+            assert flagged == 0, f"cycle {self.cycle}: parity_err_o raised without an upset"
         return Seen(
             grant=self.read(d.grant_o, "grant_o"),
-            port=tuple(ports >> (i * w) & field for i in range(n)),
+            port=tuple(held),
             invalid=self.read(d.invalid_o, "invalid_o"),
             retry=self.read(d.retry_o, "retry_o"),
-            owned=self.read(d.out_owned_o, "out_owned_o"),
+            owned=owned,
             closing=self.read(d.out_closing_o, "out_closing_o"),
-            owner=tuple(owners >> (p * w) & field for p in range(n)),
+            owner=tuple(owner),
             tmr_err=self.read(d.tmr_err_o, "tmr_err_o"),
         )
 
@@ -193,7 +210,9 @@ class Bench:
             up=self.up,
             release=self.release,
             close=self.close,
+            **self.upsets,
         )
+        self.clear_upsets()
         self.decided = (list(self.slot_loaded), list(self.slot_mask))
         for i in bits(self.withdraw):
             self.slot_loaded[i] = False
@@ -242,6 +261,38 @@ class Bench:
             await self.step()
         raise AssertionError("outputs not released")
 
+    # UPSETS
+    def handle(self, path):
+        node = self.dut
+        for name in path.split("."):
+            index = None
+            if name.endswith("]"):
+                name, index = name[:-1].split("[")
+            try:
+                node = getattr(node, name)
+                if index is not None:
+                    node = node[int(index)]
+            except (AttributeError, IndexError, KeyError):
+                raise AssertionError(f"{path} is not visible in {self.dut._path}") from None
+        return node
+
+    async def flip(self, path, bit):
+        """Invert one bit of a register between a falling and the next rising edge.
+
+        Returns parity_err_o as it reads once the flip has settled.
+        """
+        if self.parity_err is None:
+            raise AssertionError("the design under test has no parity_err_o")
+        handle = self.handle(path)
+        text = list(str(handle.value))
+        position = len(text) - 1 - bit
+        if text[position] not in "01":
+            raise AssertionError(f"cycle {self.cycle}: bit {bit} of {path} is not a known value")
+        text[position] = "1" if text[position] == "0" else "0"
+        handle.value = LogicArray("".join(text))
+        await Timer(1, "ns")
+        return self.read(self.parity_err, "parity_err_o")
+
 
 # RANDOM TRAFFIC
 class Agent:
@@ -283,10 +334,12 @@ class Traffic:
         self.incoming = 0
         self.fair = fair
         self.agents = [Agent() for _ in range(self.n)]
+        self.reissue = [None] * self.n  # request refused with retry, to be issued again
         self.outputs = [Output() for _ in range(self.n)]
         self.groups = mask_groups(self.n)
         self.stats = dict(grants=0, invalids=0, withdraws=0, races=0, closes=0, releases=0,
-                          link_falls=0, disables=0, longest_wait=0)
+                          link_falls=0, disables=0, longest_wait=0, loads=0, retries=0)
+        self.issued = [None] * self.n  # mask and priority of each loaded request
 
     def pick_mask(self, i):
         rng = self.rng
@@ -346,6 +399,9 @@ class Traffic:
             else:
                 agent.owns = port
                 granted_now.add(i)
+        for i in bits(seen.retry):
+            self.reissue[i] = self.issued[i]
+            self.stats["retries"] += 1
         for i in bits(seen.invalid | seen.retry):
             agent = self.agents[i]
             agent.loaded = False
@@ -423,12 +479,21 @@ class Traffic:
         self.incoming = 0
         for i, agent in enumerate(self.agents):
             forward_free = agent.owns is None and cycle >= agent.busy_until
-            if agent.loaded or bench.withdraw >> i & 1 or rng.random() >= rates["load"]:
+            if agent.loaded or bench.withdraw >> i & 1:
+                pass
+            elif self.reissue[i] is None and rng.random() >= rates["load"]:
                 pass
             elif not forward_free or self.carry + self.incoming < self.intake_limit:
-                mask = self.pick_mask(i)
+                if self.reissue[i] is not None:
+                    mask, high = self.reissue[i]
+                    self.reissue[i] = None
+                else:
+                    mask = self.pick_mask(i)
+                    high = mask != 0 and rng.random() < rates["high"]
+                    self.stats["loads"] += mask != 0
                 if mask:
-                    bench.request(i, mask, rng.random() < rates["high"])
+                    bench.request(i, mask, high)
+                    self.issued[i] = (mask, high)
                     agent.loaded = True
                     if forward_free:
                         self.incoming += 1
@@ -1014,3 +1079,71 @@ async def test_reset_mid_traffic(dut):
         assert (cycle - start, port) == (4, 3), f"first load after reset: grant {port} after {cycle - start}"
         bench.arm = 0
         await bench.free_all()
+
+
+@cocotb.test()
+async def test_parity_upsets(dut):
+    """Upsets of every parity-protected register under load are reported, lose nothing and break no rule."""
+    bench = Bench(dut, watchdog=scaled(12000) + 600)
+    await bench.start()
+    n = bench.n
+    rng = random.Random(SEED_BASE * 127)
+    select = "u_allocator.u_list.u_select"
+    select_width = len(bench.handle(f"{select}.value_q"))
+    assert select_width == 1 + bench.width, f"select parity register holds {select_width} bits"
+    kinds = ["select", "select parity", "link", "link parity", "mask", "mask parity"]
+    injected = dict.fromkeys(kinds, 0)
+    traffic = Traffic(bench, rng, load=0.5, high=0.3, withdraw=0.0, abandon=0.01, hold=(0, 10),
+                      race=0.0)
+
+    async def upset(kind):
+        if kind.startswith("select"):
+            if kind == "select":
+                flagged = await bench.flip(f"{select}.value_q", rng.randrange(select_width))
+            else:
+                flagged = await bench.flip(f"{select}.gen_parity.parity_q", 0)
+            bench.upsets["select_upset"] = True
+        elif kind.startswith("link"):
+            if kind == "link":
+                flagged = await bench.flip("u_allocator.u_link.value_q", rng.randrange(n))
+            else:
+                flagged = await bench.flip("u_allocator.u_link.gen_parity.parity_q", 0)
+            bench.upsets["link_upset"] = True
+        else:
+            # Only a slot holding a request is checked, so the flip goes to one.
+            valid = bench.model.agreed("valid")
+            if not valid:
+                return False
+            i = rng.choice(list(bits(valid)))
+            if kind == "mask":
+                flagged = await bench.flip("u_allocator.slot_mask_q", i * n + rng.randrange(n))
+            else:
+                flagged = await bench.flip("u_allocator.slot_parity_q", i)
+            bench.upsets["mask_upset"] = 1 << i
+        assert flagged == 1, f"cycle {bench.cycle}: {kind} upset not reported on parity_err_o"
+        return True
+
+    # UNDER LOAD
+    for cycle in range(scaled(6000)):
+        traffic.plan()
+        if cycle % 5 == 2:
+            kind = kinds[cycle // 5 % len(kinds)]
+            injected[kind] += await upset(kind)
+        await bench.step()
+    stats = traffic.stats
+    dut._log.info("upsets %s, traffic %s, peak model states %d", injected, stats, bench.peak_states)
+    assert min(injected.values()) >= 20, f"too few upsets of some register: {injected}"
+    assert stats["retries"] >= 20 and stats["grants"] > 500, stats
+
+    # DRAIN
+    # Every request loaded, including those refused with retry and issued again, ends in a grant.
+    traffic.rates["load"] = 0.0
+    for _ in range(500):
+        if not any(agent.loaded for agent in traffic.agents) and not any(traffic.reissue):
+            break
+        traffic.plan()
+        await bench.step()
+    assert not any(agent.loaded for agent in traffic.agents), "requests still waiting after the drain"
+    assert not any(traffic.reissue), "refused requests not issued again"
+    assert stats["invalids"] == stats["retries"], f"refusals other than retry: {stats}"
+    assert stats["grants"] == stats["loads"], f"{stats['loads']} requests loaded, {stats['grants']} granted"

@@ -15,7 +15,6 @@ module wwk_alloc_harness
     input  logic [  N-1:0]     withdraw_i,
     // RESPONSES
     output logic [  N-1:0]     grant_o,
-    output logic [N*W-1:0]     grant_port_o,
     output logic [  N-1:0]     invalid_o,
     output logic [  N-1:0]     retry_o,
     // PORT STATE
@@ -27,7 +26,8 @@ module wwk_alloc_harness
     output logic [  N-1:0]     out_owned_o,
     output logic [  N-1:0]     out_closing_o,
     output logic [N*W-1:0]     out_owner_o,
-    output logic [      2:0]   tmr_err_o
+    output logic [      2:0]   tmr_err_o,
+    output logic               parity_err_o
 );
 
   alloc_req_t [N-1:0] req;
@@ -42,7 +42,6 @@ module wwk_alloc_harness
     assign req[i].arm = arm_i[i];
     assign req[i].withdraw = withdraw_i[i];
     assign grant_o[i] = rsp[i].grant;
-    assign grant_port_o[i*W+:W] = rsp[i].port;
     assign invalid_o[i] = rsp[i].invalid;
     assign retry_o[i] = rsp[i].retry;
     assign out_owner_o[i*W+:W] = owner[i];
@@ -64,7 +63,8 @@ module wwk_alloc_harness
       .out_owned_o(out_owned_o),
       .out_closing_o(out_closing_o),
       .out_owner_o(owner),
-      .tmr_err_o(tmr_err_o)
+      .tmr_err_o(tmr_err_o),
+      .parity_err_o(parity_err_o)
   );
 
 endmodule
