@@ -227,29 +227,70 @@ Offset      Name                Access        Reset        Fields
 0x044       INVALID_FLAGS       W1C           0            bit p: input p discarded a packet for an
                                                            invalid or empty destination
 0x048       CMD_DROPPED         RO, W clears  0            15:0 commands dropped without a reply
+0x04C       PARITY_ERRORS       RO, W clears  0            15:0 cycles in which a parity check failed
 0x400+4i    TABLE[i]            RW            0            entry for header 32+i (i = 0 to 223):
                                                            16:0 mask, 17 delete, 18 high priority
 ==========  ==================  ============  ===========  ==========================================
 
-Counters saturate at 0xFFFF. "W clears" means a write of any value clears the counter.
+Counters saturate at 0xFFFF. "W clears" means a write of any value clears the counter. A clear
+in the same cycle as an event leaves the counter at 1.
 
 Interrupt causes, by bit of IRQ_STATUS: 0 replica disagreement, 1 corrected table error,
-2 uncorrectable table error, 3 timeout, 4 invalid address, 5 command dropped. A bit is set by its
-event and stays set until it is written with one. ``irq_o`` is the registered OR of IRQ_STATUS
-AND IRQ_ENABLE. An event in the same cycle as the write that clears its bit leaves the bit set.
+2 uncorrectable table error, 3 timeout, 4 invalid address, 5 command dropped, 6 parity error. A
+bit is set by its event and stays set until it is written with one. ``irq_o`` is the registered
+OR of IRQ_STATUS AND IRQ_ENABLE. An event in the same cycle as the write that clears its bit
+leaves the bit set.
 
-Register accesses complete with no wait state. Table-window accesses insert wait states until
-the table answers, which takes at most 16 cycles plus the RAM pipeline under any lookup load,
-and longer only during the reset-time clear. A table write whose PSTRB is not 0xF answers with
-PSLVERR and changes nothing. A table read that meets an uncorrectable error answers with
-PSLVERR and data 0. A configuration read corrects a single-bit error in what it returns but
-does not count it, and counts no double-bit error either; only lookups and the scrubber count.
+PARITY_ERRORS counts the cycles in which at least one parity-protected register failed its
+check. These registers hold state that is rewritten every cycle, such as the allocator's slot
+masks and the timeout prescaler count. In a cycle whose check fails the consumer acts on
+nothing and decides again, and a counter restarts from zero, so a parity failure never loses or
+alters a packet and can only delay a timeout. Every failed check is counted in the cycle it is
+seen, and it also sets IRQ_STATUS bit 6. The register and the bit exist in every build. The
+build without TMR keeps only the allocator's slot-mask parity, so there the count moves only
+after an upset of a slot mask.
+
+A table write whose PSTRB is not 0xF answers with PSLVERR and changes nothing. A table read
+that meets an uncorrectable error answers with PSLVERR and data 0. A configuration read
+corrects a single-bit error in what it returns but does not count it, and counts no double-bit
+error either. Only lookups and the scrubber count.
+
+APB timing
+~~~~~~~~~~
+
+The register file performs an APB transfer in its setup cycle (PSEL high, PENABLE low). A read
+samples the register, and a write updates it, at the end of that cycle. PREADY, PRDATA and
+PSLVERR are driven from flops, so no combinational path runs from ``apb_req_i`` to
+``apb_rsp_o``.
+
+==============================  ==============================================================
+Transfer                        Response
+==============================  ==============================================================
+register, or unmapped address   PREADY high in the first access cycle, no wait state
+table write with PSTRB not 0xF  PREADY and PSLVERR in the first access cycle, nothing written
+table window                    request issued in the setup cycle, PREADY low until the table
+                                has answered, then high in the next cycle
+==============================  ==============================================================
+
+The table answers within 16 cycles plus the RAM pipeline of the request under any lookup load,
+and later only during the reset-time clear, which holds the request until the sweep ends. A
+table-window request is issued later than its setup cycle only while a command's table access
+is still waiting for its answer. PREADY is low outside access cycles and while ``rst_ni`` is
+low.
 
 Concurrent accesses
 ~~~~~~~~~~~~~~~~~~~
 
-* APB and a command packet access the register file one at a time. When both present an
-  access in the same cycle, the APB access goes first.
+* The register file performs at most one register access per cycle. When an APB setup cycle
+  and a command-packet access fall in the same cycle, the APB access is performed first and
+  the command access in a later cycle. A command read then returns the value that the APB
+  write left, and an APB read returns the value from before the command write.
+* An APB read returns the value sampled in its setup cycle, even if a command write changes
+  the register before the access cycle ends.
+* A command register access waits only in cycles in which an APB access is performed. Every
+  setup cycle is followed by an access cycle, so it is never held off for more than one cycle
+  at a time. A command table-window access also waits while an APB table-window request waits
+  for its answer, and the other way round.
 * A lookup and a table write of the same entry are ordered by the cycle in which each reaches
   the RAM. The lookup returns the whole old entry or the whole new one, never a mix. Which one
   it sees is free when the two are issued within the RAM pipeline of each other.
@@ -274,6 +315,10 @@ Every row also loads ECC_LAST_INDEX with the entry's index (header minus 32). At
 is found per cycle. A lookup does not repair the entry, so every lookup of it counts again until
 the scrubber or a table write has replaced it. No character of a packet whose lookup met two bit
 errors leaves the router, and its input's invalid flag is not set.
+
+A table write is encoded with its check bits when the configuration port takes it, so an upset
+of a write that waits for the table reaches the entry as a bit in error and is found like any
+other.
 
 The scrubber reads one entry every SCRUB_PERIOD cycles, counted from its previous read, and
 takes the entries 0 to 222 in turn (entry 223 is never read). Its first read after reset comes

@@ -27,6 +27,7 @@ package wwk_config_pkg;
   localparam logic [AddrW-1:0] RegTimeoutFlags = 12'h040;
   localparam logic [AddrW-1:0] RegInvalidFlags = 12'h044;
   localparam logic [AddrW-1:0] RegCmdDropped = 12'h048;
+  localparam logic [AddrW-1:0] RegParityErrors = 12'h04C;
   localparam logic [AddrW-1:0] RegTableFirst = 12'h400;
   localparam logic [AddrW-1:0] RegTableLast = 12'h77C;
 

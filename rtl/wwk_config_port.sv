@@ -38,10 +38,12 @@ module wwk_config_port #(
   wwk_config_pkg::access_rsp_t       apb_access_rsp;
   wwk_config_pkg::access_req_t       cmd_access_req;
   wwk_config_pkg::access_rsp_t       cmd_access_rsp;
+  logic                        [2:0] apb_tmr_err;
   logic                        [2:0] cmd_tmr_err;
   logic                        [2:0] regs_tmr_err;
 
   wwk_config_apb #(
+      .Cfg         (Cfg),
       .apb_req_t   (apb_req_t),
       .apb_rsp_t   (apb_rsp_t),
       .access_req_t(wwk_config_pkg::access_req_t),
@@ -52,7 +54,8 @@ module wwk_config_port #(
       .apb_req_i   (apb_req_i),
       .apb_rsp_o   (apb_rsp_o),
       .access_req_o(apb_access_req),
-      .access_rsp_i(apb_access_rsp)
+      .access_rsp_i(apb_access_rsp),
+      .tmr_err_o   (apb_tmr_err)
   );
 
   wwk_config_cmd #(
@@ -99,7 +102,7 @@ module wwk_config_port #(
       .tmr_err_o      (regs_tmr_err)
   );
 
-  assign tmr_err_o = cmd_tmr_err | regs_tmr_err;
+  assign tmr_err_o = apb_tmr_err | cmd_tmr_err | regs_tmr_err;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -32,12 +32,14 @@ module wwk_config_regs
   localparam int unsigned NumSources = 2;
   localparam int unsigned SourceApb = 0;
   localparam int unsigned SourceCmd = 1;
-  localparam int unsigned NumTmr = 7;
+  localparam int unsigned NumTmr = 6;
 
+  // The index is voted with the valid bit, because a wrong index writes the wrong word.
   typedef struct packed {
-    logic valid;
-    logic from_cmd;
-    logic write;
+    logic                   valid;
+    logic                   from_cmd;
+    logic                   write;
+    logic [TableIndexW-1:0] index;
   } table_ctrl_t;
 
   function automatic logic is_word(input logic [WordW-1:0] word, input logic [AddrW-1:0] offset);
@@ -45,44 +47,45 @@ module wwk_config_regs
   endfunction
 
   // CONTROL REGISTERS
-  logic         [      NumLinks:1]      port_enable_q;
-  logic         [      NumLinks:1]      port_enable_d;
-  logic         [   PrescaleW-1:0]      prescale_q;
-  logic         [   PrescaleW-1:0]      prescale_d;
-  logic         [    TimeoutW-1:0]      timeout_limit_q;
-  logic         [    TimeoutW-1:0]      timeout_limit_d;
-  logic         [ScrubPeriodW-1:0]      scrub_period_q;
-  logic         [ScrubPeriodW-1:0]      scrub_period_d;
-  logic         [        IrqW-1:0]      irq_enable_q;
-  logic         [        IrqW-1:0]      irq_enable_d;
-  logic         [   PrescaleW-1:0]      prescale_count_q;
-  logic         [   PrescaleW-1:0]      prescale_count_d;
-  table_ctrl_t                          table_ctrl_q;
-  table_ctrl_t                          table_ctrl_d;
-  logic         [      NumTmr-1:0][2:0] tmr_err;
+  logic        [      NumLinks:1]      port_enable_q;
+  logic        [      NumLinks:1]      port_enable_d;
+  logic        [   PrescaleW-1:0]      prescale_q;
+  logic        [   PrescaleW-1:0]      prescale_d;
+  logic        [    TimeoutW-1:0]      timeout_limit_q;
+  logic        [    TimeoutW-1:0]      timeout_limit_d;
+  logic        [ScrubPeriodW-1:0]      scrub_period_q;
+  logic        [ScrubPeriodW-1:0]      scrub_period_d;
+  logic        [        IrqW-1:0]      irq_enable_q;
+  logic        [        IrqW-1:0]      irq_enable_d;
+  logic        [   PrescaleW-1:0]      prescale_count_q;
+  logic        [   PrescaleW-1:0]      prescale_count_d;
+  table_ctrl_t                         table_ctrl_q;
+  table_ctrl_t                         table_ctrl_d;
+  logic        [      NumTmr-1:0][2:0] tmr_err;
 
   // TABLE REQUEST DATA
-  logic         [ TableIndexW-1:0]      table_index_q;
-  route_entry_t                         table_entry_q;
+  logic        [  TableWordW-1:0]      table_word_q;  // entry and check bits
 
   // FRONT-END DECODE
-  access_req_t  [  NumSources-1:0]      source_req;
-  access_rsp_t  [  NumSources-1:0]      source_rsp;
-  logic         [  NumSources-1:0]      is_register;
-  logic         [  NumSources-1:0]      is_table;
-  logic         [  NumSources-1:0]      strobe_error;
-  logic         [  NumSources-1:0]      needs_table;
-  logic         [  NumSources-1:0]      issued;
-  logic         [  NumSources-1:0]      can_go;
-  logic         [  NumSources-1:0]      grant;
-  logic                                 table_free;
+  access_req_t [  NumSources-1:0]      source_req;
+  access_rsp_t [  NumSources-1:0]      source_rsp;
+  logic        [  NumSources-1:0]      is_register;
+  logic        [  NumSources-1:0]      is_table;
+  logic        [  NumSources-1:0]      strobe_error;
+  logic        [  NumSources-1:0]      needs_table;
+  logic        [  NumSources-1:0]      issued;
+  logic        [  NumSources-1:0]      can_go;
+  logic        [  NumSources-1:0]      grant;
+  logic                                table_free;
 
   assign source_req[SourceApb] = apb_req_i;
   assign source_req[SourceCmd] = cmd_req_i;
   assign apb_rsp_o = source_rsp[SourceApb];
   assign cmd_rsp_o = source_rsp[SourceCmd];
 
-  assign table_free = table_ready_i && !table_ctrl_q.valid;
+  // A request is staged even while the reset-time clear runs, and the table holds it until the
+  // clear ends.
+  assign table_free = !table_ctrl_q.valid;
   assign issued[SourceApb] = table_ctrl_q.valid && !table_ctrl_q.from_cmd;
   assign issued[SourceCmd] = table_ctrl_q.valid && table_ctrl_q.from_cmd;
 
@@ -90,7 +93,7 @@ module wwk_config_regs
     logic [WordW-1:0] word;
 
     assign word = source_req[source].addr[AddrW-1:2];
-    assign is_register[source] = word <= RegCmdDropped[AddrW-1:2];
+    assign is_register[source] = word <= RegParityErrors[AddrW-1:2];
     assign is_table[source] = word >= RegTableFirst[AddrW-1:2] && word <= RegTableLast[AddrW-1:2];
 
     // The RAM word carries check bits over the whole entry, so a partial write is refused.
@@ -172,6 +175,7 @@ module wwk_config_regs
       RegTimeoutFlags[AddrW-1:2]:     read_word = DataW'(fault_status_i.timeout_flags);
       RegInvalidFlags[AddrW-1:2]:     read_word = DataW'(fault_status_i.invalid_flags);
       RegCmdDropped[AddrW-1:2]:       read_word = DataW'(fault_status_i.cmd_dropped_count);
+      RegParityErrors[AddrW-1:2]:     read_word = DataW'(fault_status_i.parity_count);
       default:                        read_word = '0;
     endcase
   end
@@ -265,17 +269,20 @@ module wwk_config_regs
   );
 
   // TIMEOUT PRESCALER
+  // The count is rewritten every cycle, so one parity bit stands in for its replicas. A count
+  // that fails its check restarts from zero without a tick, which can only delay a timeout.
   logic [PrescaleW:0] prescale_count_next;
+  logic               prescale_count_ok;
   logic               tick;
 
   assign prescale_count_next = {1'b0, prescale_count_q} + (PrescaleW + 1)'(1);
 
   // Comparing with >= makes a period of 0 behave as 1, and ends the current period at once
   // when the period is lowered below the count.
-  assign tick = prescale_count_next >= {1'b0, prescale_q};
-  assign prescale_count_d = tick ? '0 : prescale_count_next[PrescaleW-1:0];
+  assign tick = prescale_count_ok && prescale_count_next >= {1'b0, prescale_q};
+  assign prescale_count_d = tick || !prescale_count_ok ? '0 : prescale_count_next[PrescaleW-1:0];
 
-  wwk_tmr_reg #(
+  wwk_parity_reg #(
       .Width     (PrescaleW),
       .TmrEnable (Cfg.TmrEnable),
       .ResetValue('0)
@@ -284,14 +291,19 @@ module wwk_config_regs
       .rst_ni(rst_ni),
       .d_i   (prescale_count_d),
       .q_o   (prescale_count_q),
-      .err_o (tmr_err[5])
+      .ok_o  (prescale_count_ok)
   );
 
   // TABLE REQUEST
   always_comb begin
     table_ctrl_d = table_ctrl_q;
     if (table_issue) begin
-      table_ctrl_d = '{valid: 1'b1, from_cmd: grant[SourceCmd], write: selected_write};
+      table_ctrl_d = '{
+          valid: 1'b1,
+          from_cmd: grant[SourceCmd],
+          write: selected_write,
+          index: TableIndexW'(selected_word - RegTableFirst[AddrW-1:2])
+      };
     end else if (table_rsp_i.valid) begin
       table_ctrl_d.valid = 1'b0;
     end
@@ -306,18 +318,21 @@ module wwk_config_regs
       .rst_ni(rst_ni),
       .d_i   (table_ctrl_d),
       .q_o   (table_ctrl_q),
-      .err_o (tmr_err[6])
+      .err_o (tmr_err[5])
   );
 
-  // Index and entry are data held for a few cycles behind the protected valid bit.
-  always_ff @(posedge clk_i) begin
-    if (table_issue) begin
-      table_index_q <= TableIndexW'(selected_word - RegTableFirst[AddrW-1:2]);
-      table_entry_q <= '{
+  // The entry is encoded as it is staged, so the table's own code covers it while it waits.
+  route_entry_t selected_entry;
+
+  assign selected_entry = '{
           mask: selected_wdata[NumPorts-1:0],
           delete_hdr: selected_wdata[TableDeleteBit],
           high_prio: selected_wdata[TablePrioBit]
       };
+
+  always_ff @(posedge clk_i) begin
+    if (table_issue) begin
+      table_word_q <= wwk_secded_pkg::encode(selected_entry);
     end
   end
 
@@ -325,8 +340,8 @@ module wwk_config_regs
     table_req_o       = '0;
     table_req_o.valid = table_ctrl_q.valid;
     table_req_o.write = table_ctrl_q.write;
-    table_req_o.index = table_index_q;
-    table_req_o.entry = table_entry_q;
+    table_req_o.index = table_ctrl_q.index;
+    table_req_o.word  = table_word_q;
   end
 
   // RESPONSES
@@ -362,6 +377,7 @@ module wwk_config_regs
   always_comb begin
     fault_ctrl_o = '0;
     fault_ctrl_o.irq_enable = irq_enable_q;
+    fault_ctrl_o.parity_err = !prescale_count_ok || table_rsp_i.parity_err;
     if (clear_write) begin
       fault_ctrl_o.disagree_clear[0] = is_word(selected_word, RegDisagree0);
       fault_ctrl_o.disagree_clear[1] = is_word(selected_word, RegDisagree1);
@@ -369,6 +385,7 @@ module wwk_config_regs
       fault_ctrl_o.corrected_clear = is_word(selected_word, RegEccCorrected);
       fault_ctrl_o.uncorrectable_clear = is_word(selected_word, RegEccUncorrectable);
       fault_ctrl_o.cmd_dropped_clear = is_word(selected_word, RegCmdDropped);
+      fault_ctrl_o.parity_clear = is_word(selected_word, RegParityErrors);
       if (is_word(selected_word, RegIrqStatus)) begin
         fault_ctrl_o.irq_clear = write_ones[IrqW-1:0];
       end
@@ -400,12 +417,20 @@ module wwk_config_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant))
   else $error("two register accesses in one cycle");
 
+  apb_first_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_req_i.valid && !needs_table[SourceApb] |-> apb_rsp_o.done)
+  else $error("APB register access not performed in the cycle it was offered");
+
   table_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) table_waiting |=> table_req_o.valid)
   else $error("table request dropped before its response");
 
+  // The staged word is left out, because an upset of it is left to the table's code.
   table_stable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) table_waiting |=> $stable(table_req_o))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) table_waiting |=> $stable(
+      {table_req_o.valid, table_req_o.write, table_req_o.index}
+  ))
   else $error("table request changed before its response");
 
   table_drop_a :
@@ -418,9 +443,12 @@ module wwk_config_regs
   else $error("table response without a request");
 
   table_issue_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      table_issue |-> table_ready_i && !table_req_o.valid)
-  else $error("table request issued while the table is busy or clearing");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) table_issue |-> !table_req_o.valid)
+  else $error("table request issued while another one waits");
+
+  table_clear_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) table_rsp_i.valid |-> table_ready_i)
+  else $error("table answered during its reset-time clear");
 
   port_zero_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_o.port_enable[0])

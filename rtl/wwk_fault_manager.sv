@@ -1,4 +1,4 @@
-// Fault manager: disagreement and ECC counters, sticky port flags and the interrupt.
+// Fault manager: disagreement, ECC and parity counters, sticky port flags and the interrupt.
 module wwk_fault_manager #(
     parameter wwk_pkg::cfg_t Cfg = wwk_pkg::DefaultCfg
 ) (
@@ -43,6 +43,13 @@ module wwk_fault_manager #(
     end
   end
 
+  // PARITY FAILURES
+  // The configuration port reports its own failures with its control outputs, and every other
+  // unit through the event struct. Both in one cycle count once.
+  logic parity_err;
+
+  assign parity_err = event_i.parity_err || ctrl_i.parity_err;
+
   // INTERRUPT CAUSES
   logic [IrqW-1:0] irq_set;
 
@@ -54,11 +61,14 @@ module wwk_fault_manager #(
     irq_set[IrqTimeout]       = |event_i.timeout;
     irq_set[IrqInvalidAddr]   = |event_i.invalid_addr;
     irq_set[IrqCmdDropped]    = event_i.cmd_dropped;
+    irq_set[IrqParity]        = parity_err;
   end
 
   // STATUS UPDATE
   fault_status_t status_q;
   fault_status_t status_d;
+  logic [IrqW-1:0] irq_status_q;
+  logic [IrqW-1:0] irq_status_d;
 
   always_comb begin
     status_d = status_q;
@@ -74,6 +84,7 @@ module wwk_fault_manager #(
         status_q.uncorrectable_count, event_i.ecc_uncorrectable, ctrl_i.uncorrectable_clear);
     status_d.cmd_dropped_count =
         count_next(status_q.cmd_dropped_count, event_i.cmd_dropped, ctrl_i.cmd_dropped_clear);
+    status_d.parity_count = count_next(status_q.parity_count, parity_err, ctrl_i.parity_clear);
 
     if (event_i.ecc_corrected || event_i.ecc_uncorrectable) begin
       status_d.last_index = event_i.ecc_index;
@@ -81,9 +92,11 @@ module wwk_fault_manager #(
 
     status_d.timeout_flags = (status_q.timeout_flags & ~ctrl_i.timeout_clear) | event_i.timeout;
     status_d.invalid_flags = (status_q.invalid_flags & ~ctrl_i.invalid_clear) | event_i.invalid_addr;
-    status_d.irq_status = (status_q.irq_status & ~ctrl_i.irq_clear) | irq_set;
+    status_d.irq_status = '0;
   end
 
+  // Counters and sticky flags are data and stay in plain flops. The interrupt status lives in
+  // u_irq, so these bits are constant here.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       status_q <= '0;
@@ -92,23 +105,38 @@ module wwk_fault_manager #(
     end
   end
 
-  assign status_o = status_q;
-
-  // INTERRUPT
-  logic irq_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_q <= 1'b0;
-    end else begin
-      irq_q <= |(status_q.irq_status & ctrl_i.irq_enable);
-    end
+  always_comb begin
+    status_o            = status_q;
+    status_o.irq_status = irq_status_q;
   end
 
-  assign irq_o = irq_q;
+  // INTERRUPT
+  // The pending causes and the output decide whether software is called, so both are voted.
+  typedef struct packed {
+    logic [IrqW-1:0] status;
+    logic            irq;
+  } irq_t;
 
-  // Status is data, so nothing here is triplicated.
-  assign tmr_err_o = '0;
+  irq_t irq_d;
+  irq_t irq_q;
+
+  assign irq_status_d = (irq_status_q & ~ctrl_i.irq_clear) | irq_set;
+  assign irq_d = '{status: irq_status_d, irq: |(irq_status_q & ctrl_i.irq_enable)};
+
+  wwk_tmr_reg #(
+      .Width     ($bits(irq_t)),
+      .TmrEnable (Cfg.TmrEnable),
+      .ResetValue('0)
+  ) u_irq (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (irq_d),
+      .q_o   (irq_q),
+      .err_o (tmr_err_o)
+  );
+
+  assign irq_status_q = irq_q.status;
+  assign irq_o = irq_q.irq;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -155,6 +183,9 @@ module wwk_fault_manager #(
   assert property (saturates(status_o.cmd_dropped_count, ctrl_i.cmd_dropped_clear))
   else $error("dropped-command counter wrapped");
 
+  assert property (saturates(status_o.parity_count, ctrl_i.parity_clear))
+  else $error("parity counter wrapped");
+
   assert property (counts(
       status_o.corrected_count, event_i.ecc_corrected && !ctrl_i.corrected_clear
   ))
@@ -169,6 +200,13 @@ module wwk_fault_manager #(
       status_o.cmd_dropped_count, event_i.cmd_dropped && !ctrl_i.cmd_dropped_clear
   ))
   else $error("dropped-command counter missed an event");
+
+  assert property (counts(status_o.parity_count, parity_err && !ctrl_i.parity_clear))
+  else $error("parity counter missed an event");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      parity_err |=> status_o.irq_status[IrqParity])
+  else $error("parity failure did not raise its interrupt cause");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       |event_i.timeout |=> status_o.irq_status[IrqTimeout])

@@ -95,13 +95,14 @@ package wwk_pkg;
     logic                   valid;  // held until the response
     logic                   write;
     logic [TableIndexW-1:0] index;  // header minus 32
-    route_entry_t           entry;
+    logic [TableWordW-1:0]  word;   // entry with its check bits, stored as given
   } table_req_t;
 
   typedef struct packed {
-    logic         valid;  // one-cycle pulse
+    logic         valid;          // one-cycle pulse
     route_entry_t entry;
     logic         uncorrectable;
+    logic         parity_err;     // a table counter failed its parity check, in any cycle
   } table_rsp_t;
 
   // ALLOCATOR
@@ -114,10 +115,9 @@ package wwk_pkg;
   } alloc_req_t;
 
   typedef struct packed {
-    logic      grant;    // one-cycle pulse, the input now owns port
-    port_idx_t port;
-    logic      invalid;  // a port disable emptied the mask, discard the packet
-    logic      retry;    // slot parity failed, issue the request again
+    logic grant;    // one-cycle pulse, the input now owns an output
+    logic invalid;  // a port disable emptied the mask, discard the packet
+    logic retry;    // slot parity failed, issue the request again
   } alloc_rsp_t;
 
   // APB4
@@ -192,6 +192,7 @@ package wwk_pkg;
     port_mask_t      invalid_clear;
     logic [IrqW-1:0] irq_clear;
     logic [IrqW-1:0] irq_enable;
+    logic            parity_err;  // the configuration port's own parity failure
   } fault_ctrl_t;
 
 endpackage

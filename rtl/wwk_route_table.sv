@@ -59,7 +59,8 @@ module wwk_route_table #(
     port_t port;
   } answer_t;
 
-  // Scrub write-back, index held from the scrub read on
+  // Scrub write-back, index held from the scrub read on. The pending bit is voted and the index
+  // has a parity bit.
   typedef struct packed {
     logic   pending;
     index_t index;
@@ -76,9 +77,11 @@ module wwk_route_table #(
   localparam word_t ClearWord = wwk_secded_pkg::encode('0);
 
   // CONTROL STATE
-  index_t     clear_index_q;
+  index_t     clear_index_q;  // parity, restarts the clear
   index_t     clear_index_d;
-  wait_t      config_age_q;
+  logic       clear_done_q;
+  logic       clear_done_d;
+  wait_t      config_age_q;  // parity, restarts the wait
   wait_t      config_age_d;
   access_t    access_q;
   access_t    access_d;
@@ -93,10 +96,13 @@ module wwk_route_table #(
   period_t    scrub_timer_q;  // cycles to the next scrub read, not triplicated
   period_t    scrub_timer_d;
 
+  logic       clear_index_ok;
+  logic       config_age_ok;
+  logic       writeback_index_ok;
   logic       clearing;
 
-  assign clearing = clear_index_q < index_t'(Words);
-  assign ready_o  = !clearing;
+  assign clearing = !clear_done_q;
+  assign ready_o  = clear_done_q;
 
   // LOOKUP ARBITRATION
   logic  [NumPorts-1:0] lookup_valid;
@@ -162,7 +168,7 @@ module wwk_route_table #(
   logic    scrub_hit;
 
   assign config_pending = cfg_req_i.valid && !access_q.cfg && !answer_q.cfg;
-  assign writeback_pending = writeback_q.pending;
+  assign writeback_pending = writeback_q.pending && writeback_index_ok;
 
   // A scrub read may follow the previous one while that one is still in the decoder. A
   // single-bit error there holds it back, because the write-back needs the holding register.
@@ -172,8 +178,8 @@ module wwk_route_table #(
   // The decoder is kept out of the lookup grant. An aged scrub read cannot meet a scrub read in
   // flight, because its age restarts at every read. With a scrub period of 1 the read ages one
   // cycle before the write-back it waits for, and then lends its age to that write-back.
-  assign config_urgent = config_pending && config_age_q >= wait_t'(WaitLimit);
-  assign writeback_urgent = writeback_q.pending &&
+  assign config_urgent = config_pending && config_age_ok && config_age_q >= wait_t'(WaitLimit);
+  assign writeback_urgent = writeback_pending &&
       (writeback_age_q >= wait_t'(WaitLimit) || scrub_age_q >= wait_t'(WaitLimit));
   assign scrub_urgent = scrub_due && !writeback_q.pending && !access_q.scrub &&
       scrub_age_q >= wait_t'(WaitLimit);
@@ -206,6 +212,7 @@ module wwk_route_table #(
     ram_we   = 1'b0;
     ram_addr = clear_index_q;
     if (clearing) begin
+      ram_ce = clear_index_ok;
       ram_we = 1'b1;
     end else if (lookup_go) begin
       ram_addr = pick_header - wwk_pkg::HdrLogicalFirst;
@@ -222,14 +229,12 @@ module wwk_route_table #(
     end
   end
 
-  // The encoder works on the configuration request before the slot is decided, and the slot
-  // only selects between its output, the clear word and the write-back word.
-  //
-  // The write-back stores the code word corrected at the scrub read, not a new encoding of its
-  // data. An upset of the holding register then reaches the RAM as one more correctable error,
-  // where a fresh encoding would make it a valid word.
+  // A configuration write stores the word as the configuration port encoded it when it staged
+  // the request, so an upset of the waiting word reaches the RAM as a correctable error. The
+  // write-back likewise stores the code word corrected at the scrub read, not a new encoding of
+  // its data, where a fresh encoding would make an upset of the holding register a valid word.
   always_comb begin
-    ram_wdata = wwk_secded_pkg::encode(cfg_req_i.entry);
+    ram_wdata = cfg_req_i.word;
     if (clearing) begin
       ram_wdata = ClearWord;
     end else if (writeback_go) begin
@@ -261,9 +266,15 @@ module wwk_route_table #(
   endfunction
 
   always_comb begin
-    clear_index_d = clear_index_q + index_t'(clearing);
+    // A count that fails its check starts again from zero. The clear then writes its first
+    // words twice and the wait is served up to WaitLimit cycles later, nothing worse.
+    clear_index_d = clear_index_ok ? clear_index_q + index_t'(clearing) : '0;
+    clear_done_d  = clear_done_q || (clear_index_ok && clear_index_q == index_t'(Words - 1));
 
-    config_age_d = next_age(config_age_q, ready_o && config_pending && !config_go);
+    config_age_d  = '0;
+    if (config_age_ok) begin
+      config_age_d = next_age(config_age_q, ready_o && config_pending && !config_go);
+    end
     writeback_age_d = next_age(writeback_age_q, writeback_q.pending && !writeback_go && !scrub_hit);
     scrub_age_d = next_age(scrub_age_q, ready_o && scrub_due && !scrub_read_go);
 
@@ -279,8 +290,8 @@ module wwk_route_table #(
     if (scrub_read_go) begin
       writeback_d = '{pending: 1'b0, index: scrub_index};
     end else if (access_q.scrub) begin
-      writeback_d.pending = decoded.single_error && !scrub_hit;
-    end else if (writeback_go || scrub_hit) begin
+      writeback_d.pending = decoded.single_error && !scrub_hit && writeback_index_ok;
+    end else if (writeback_go || scrub_hit || !writeback_index_ok) begin
       writeback_d.pending = 1'b0;
     end
 
@@ -342,14 +353,11 @@ module wwk_route_table #(
     end
   end
 
-  // CONTROL REGISTERS
-  logic [2:0] clear_err;
-  logic [2:0] config_age_err;
-  logic [2:0] access_err;
-  logic [2:0] answer_err;
-  logic [2:0] writeback_err;
-
-  wwk_tmr_reg #(
+  // REGISTERS UNDER PARITY
+  // The two counts are rewritten every cycle, and a detected upset restarts them, which can only
+  // delay the end of the clear or a configuration access. Once the clear is done only the voted
+  // done bit counts, so a later upset of the index never clears the table again.
+  wwk_parity_reg #(
       .Width    (IndexW),
       .TmrEnable(Cfg.TmrEnable)
   ) u_clear_index (
@@ -357,10 +365,10 @@ module wwk_route_table #(
       .rst_ni(rst_ni),
       .d_i   (clear_index_d),
       .q_o   (clear_index_q),
-      .err_o (clear_err)
+      .ok_o  (clear_index_ok)
   );
 
-  wwk_tmr_reg #(
+  wwk_parity_reg #(
       .Width    (WaitW),
       .TmrEnable(Cfg.TmrEnable)
   ) u_config_age (
@@ -368,7 +376,39 @@ module wwk_route_table #(
       .rst_ni(rst_ni),
       .d_i   (config_age_d),
       .q_o   (config_age_q),
-      .err_o (config_age_err)
+      .ok_o  (config_age_ok)
+  );
+
+  // An upset of the write-back index cancels the write-back in the cycle it is seen, so a wrong
+  // word is never written. The error stays in the RAM and the next scrub pass repairs it.
+  logic [IndexW-1:0] writeback_index_q;
+
+  wwk_parity_reg #(
+      .Width    (IndexW),
+      .TmrEnable(Cfg.TmrEnable)
+  ) u_writeback_index (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (writeback_d.index),
+      .q_o   (writeback_index_q),
+      .ok_o  (writeback_index_ok)
+  );
+
+  // CONTROL REGISTERS
+  logic [2:0] clear_err;
+  logic [2:0] access_err;
+  logic [2:0] answer_err;
+  logic [2:0] writeback_err;
+
+  wwk_tmr_reg #(
+      .Width    (1),
+      .TmrEnable(Cfg.TmrEnable)
+  ) u_clear_done (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (clear_done_d),
+      .q_o   (clear_done_q),
+      .err_o (clear_err)
   );
 
   wwk_tmr_reg #(
@@ -393,18 +433,22 @@ module wwk_route_table #(
       .err_o (answer_err)
   );
 
+  logic writeback_pending_q;
+
   wwk_tmr_reg #(
-      .Width    ($bits(writeback_t)),
+      .Width    (1),
       .TmrEnable(Cfg.TmrEnable)
   ) u_writeback (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .d_i   (writeback_d),
-      .q_o   (writeback_q),
+      .d_i   (writeback_d.pending),
+      .q_o   (writeback_pending_q),
       .err_o (writeback_err)
   );
 
-  assign tmr_err_o = clear_err | config_age_err | access_err | answer_err | writeback_err;
+  assign writeback_q = '{pending: writeback_pending_q, index: writeback_index_q};
+
+  assign tmr_err_o   = clear_err | access_err | answer_err | writeback_err;
 
   // RESPONSES
   // The request is held until its response, so its write bit still tells a write from a read.
@@ -419,6 +463,7 @@ module wwk_route_table #(
     cfg_rsp_o.valid            = answer_q.cfg;
     cfg_rsp_o.entry            = result_q.entry;
     cfg_rsp_o.uncorrectable    = result_q.double_error && !cfg_req_i.write;
+    cfg_rsp_o.parity_err       = !clear_index_ok || !config_age_ok || !writeback_index_ok;
   end
 
   // ECC EVENTS
@@ -497,7 +542,8 @@ module wwk_route_table #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) ready_o |=> ready_o)
   else $error("table ready fell");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_index_q <= index_t'(Words))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      clear_index_q <= index_t'(Words) || !clear_index_ok)
   else $error("clear index beyond the table");
 
   // Port order and wait bound
@@ -537,18 +583,19 @@ module wwk_route_table #(
   else $error("aged scrub read not served");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      config_age_q <= wait_t'(WaitLimit) && writeback_age_q <= wait_t'(WaitLimit) &&
-      scrub_age_q <= wait_t'(WaitLimit))
+      (config_age_q <= wait_t'(WaitLimit) || !config_age_ok) &&
+      writeback_age_q <= wait_t'(WaitLimit) && scrub_age_q <= wait_t'(WaitLimit))
   else $error("wait age beyond its limit");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  // An upset of the configuration age restarts the wait, so it aborts the bound in flight.
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !config_age_ok)
       ready_o && config_pending |-> ##[0:WaitLimit] config_go)
   else $error("configuration access waited more than %0d cycles", WaitLimit);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) config_go |-> ##2 cfg_rsp_o.valid)
   else $error("no configuration response two cycles after the access");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !config_age_ok)
         ready_o && config_waiting |-> ##[1:WaitLimit+2] cfg_rsp_o.valid)
   else $error("configuration access not answered within %0d cycles", WaitLimit + 2);
 
@@ -560,7 +607,9 @@ module wwk_route_table #(
       $rose(writeback_q.pending) |-> ##[1:ScrubBound] !writeback_q.pending)
   else $error("scrub write-back waited more than %0d cycles", ScrubBound);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) config_waiting |=> $stable(cfg_req_i))
+  // The word is data under its own code, so only the control fields must hold.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      config_waiting |=> $stable({cfg_req_i.valid, cfg_req_i.write, cfg_req_i.index}))
   else $error("configuration request changed before its response");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -582,7 +631,8 @@ module wwk_route_table #(
   else $error("write-back without a single-bit error at a scrub read");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      access_q.scrub && decoded.single_error && !scrub_hit |=> writeback_q.pending)
+      access_q.scrub && decoded.single_error && !scrub_hit && writeback_index_ok |=>
+      writeback_q.pending)
   else $error("single-bit error at a scrub read left without a write-back");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -593,9 +643,15 @@ module wwk_route_table #(
       scrub_hit && (access_q.scrub || writeback_q.pending) |=> !writeback_q.pending)
   else $error("write-back kept after a configuration write to word %0d", $past(cfg_req_i.index));
 
+  // An upset of the index is caught by its parity instead.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      access_q.scrub && decoded.single_error || writeback_q.pending |=> $stable(writeback_q.index))
+      access_q.scrub && decoded.single_error || writeback_q.pending |=>
+      $stable(writeback_q.index) || !writeback_index_ok)
   else $error("write-back index changed while scrub work was outstanding");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !writeback_index_ok |-> !writeback_go && !writeback_d.pending)
+  else $error("write-back kept with a failed index check");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       other_write |-> writeback_q.pending && ram_addr == writeback_q.index &&

@@ -22,6 +22,7 @@
 #define WWK_TIMEOUT_FLAGS_OFFSET      0x040u
 #define WWK_INVALID_FLAGS_OFFSET      0x044u
 #define WWK_CMD_DROPPED_OFFSET        0x048u
+#define WWK_PARITY_ERRORS_OFFSET      0x04Cu
 #define WWK_TABLE_OFFSET(index)       (0x400u + 4u * (unsigned)(index))
 
 /* ID */
@@ -70,13 +71,15 @@
 #define WWK_IRQ_TIMEOUT_SHIFT         3u
 #define WWK_IRQ_INVALID_ADDR_SHIFT    4u
 #define WWK_IRQ_CMD_DROPPED_SHIFT     5u
+#define WWK_IRQ_PARITY_SHIFT          6u
 #define WWK_IRQ_DISAGREE              (1u << WWK_IRQ_DISAGREE_SHIFT)
 #define WWK_IRQ_CORRECTED             (1u << WWK_IRQ_CORRECTED_SHIFT)
 #define WWK_IRQ_UNCORRECTABLE         (1u << WWK_IRQ_UNCORRECTABLE_SHIFT)
 #define WWK_IRQ_TIMEOUT               (1u << WWK_IRQ_TIMEOUT_SHIFT)
 #define WWK_IRQ_INVALID_ADDR          (1u << WWK_IRQ_INVALID_ADDR_SHIFT)
 #define WWK_IRQ_CMD_DROPPED           (1u << WWK_IRQ_CMD_DROPPED_SHIFT)
-#define WWK_IRQ_MASK                  0x0000003Fu
+#define WWK_IRQ_PARITY                (1u << WWK_IRQ_PARITY_SHIFT)
+#define WWK_IRQ_MASK                  0x0000007Fu
 #define WWK_IRQ_STATUS_RESET          0u
 #define WWK_IRQ_ENABLE_RESET          0u
 

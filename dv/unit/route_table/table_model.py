@@ -41,6 +41,7 @@ class ConfigRequest:
     write: bool
     index: int
     entry: int
+    flip: int = 0  # bits of the encoded word upset before it reaches the table
 
 
 @dataclass
@@ -405,11 +406,14 @@ class TableModel:
             if not match:
                 self.fail(f"RAM write of {data:#09x} to word {index} with no configuration write or "
                           f"scrub write-back due")
-            writeback = match[0]
+            # A write-back that a test made optional may still be listed for the same word, and
+            # the write that repairs the word settles it too.
+            writeback = next((wb for wb in match if not wb.optional), match[0])
             if data != writeback.raw:
                 self.fail(f"scrub write-back of word {index} wrote {data:#09x}, expected the "
                           f"corrected word {writeback.raw:#09x}")
-            self.writebacks.remove(writeback)
+            self.writebacks = [wb for wb in self.writebacks
+                               if wb is not writeback and not (wb.optional and wb.index == index)]
             self.write(index, self.words[index].entry, data, "scrub write-back")
             self.writebacks_done.append((writeback, self.cycle))
             self.count("writebacks")
@@ -421,7 +425,11 @@ class TableModel:
         config = self.config
         config.access = self.cycle
         if write:
-            self.write(index, config.request.entry, data, "configuration write")
+            # The table stores the word as given, upset bits included.
+            flip = config.request.flip
+            self.write(index, config.request.entry, data ^ flip, "configuration write")
+            self.words[index].raw = data
+            self.words[index].noise = flip
             cancelled = [wb for wb in self.writebacks if wb.index == index]
             if cancelled:
                 self.count("writebacks_cancelled", len(cancelled))

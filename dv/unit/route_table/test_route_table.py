@@ -30,6 +30,7 @@ SEED = int(os.environ.get("TABLE_SEED", "1"))
 HISTORY = int(os.environ.get("TABLE_HISTORY", "24"))  # cycles printed when a check fails
 LENGTH = float(os.environ.get("TABLE_LENGTH", "1"))
 ENTRY_MASK = (1 << DATA_BITS) - 1
+INDEX_BITS = 8
 LAST_HEADER = FIRST_LOGICAL + LOOKUP_WORDS - 1
 
 
@@ -131,8 +132,9 @@ class Bench:
     def idle_ports(self):
         return [p for p in range(PORTS) if self.ports[p].state == "idle"]
 
-    def submit(self, write, index, entry=0):
-        self.config_queue.append(ConfigRequest(bool(write), index, entry if write else 0))
+    def submit(self, write, index, entry=0, flip=0):
+        self.config_queue.append(ConfigRequest(bool(write), index, entry if write else 0,
+                                               flip if write else 0))
 
     def flip(self, index, bits):
         self.flips.append((index, bits))
@@ -158,6 +160,7 @@ class Bench:
         d.cfg_write_i.value = int(request.write) if request is not None else 0
         d.cfg_index_i.value = request.index if request is not None else 0
         d.cfg_entry_i.value = request.entry if request is not None else 0
+        d.cfg_flip_i.value = request.flip if request is not None else 0
         d.scrub_period_i.value = self.scrub_period
 
         for index, value in self.pokes:
@@ -220,6 +223,8 @@ class Bench:
         if seen.corrected or seen.uncorrectable:
             seen.ecc_index = self.bit(d.ecc_index_o, "ecc_index_o")
         seen.tmr_err = self.bit(d.tmr_err_o, "tmr_err_o")
+        if self.bit(d.parity_err_o, "parity_err_o"):
+            raise Violation(f"cycle {self.model.cycle + 1}: parity_err_o with no counter upset")
         if self.bit(self.ram.ce_i, "RAM ce_i"):
             write = bool(self.bit(self.ram.we_i, "RAM we_i"))
             address = self.bit(self.ram.addr_i, "RAM addr_i")
@@ -335,7 +340,7 @@ class Bench:
     async def start(self, scrub_period=0):
         for handle in (self.dut.rst_ni, self.dut.lookup_valid_i, self.dut.lookup_header_i, self.dut.cfg_valid_i,
                        self.dut.cfg_write_i, self.dut.cfg_index_i, self.dut.cfg_entry_i,
-                       self.dut.scrub_period_i):
+                       self.dut.cfg_flip_i, self.dut.scrub_period_i):
             handle.value = 0
         cocotb.start_soon(Clock(self.dut.clk_i, 10, unit="ns").start())
         self.scrub_period = scrub_period
@@ -364,8 +369,8 @@ class Bench:
         await self.until(lambda: self.model.ready, limit, "ready_o after the clear")
 
     # HIGHER LEVEL
-    async def write(self, index, entry):
-        self.submit(True, index, entry)
+    async def write(self, index, entry, flip=0):
+        self.submit(True, index, entry, flip)
         await self.drain()
 
     async def read(self, index):
@@ -775,6 +780,41 @@ async def test_double_bit_errors(dut):
     await bench.finish()
 
 
+@cocotb.test()
+async def test_staged_word_upset(dut):
+    """A configuration write stores the encoded word as given, so an upset of the staged word
+    is corrected or flagged like an upset in the RAM."""
+    rng = rng_for("staged_word")
+    bench = Bench(dut, watchdog=scaled(20000) + 2000)
+    await bench.start()
+    words = rng.sample(range(LOOKUP_WORDS), 6)
+    entries = {index: random_entry(rng) for index in words}
+    for index in words:
+        await bench.write(index, entries[index])
+    singles = 0
+    for bit in range(WORD_BITS):
+        index = words[bit % len(words)]
+        await bench.write(index, entries[index], flip=1 << bit)
+        assert bench.memory_word(index) == bench.model.words[index].raw, "staged word not stored as given"
+        done = await bench.lookup_once(rng.randrange(PORTS), FIRST_LOGICAL + index)
+        assert done["entry"] == entries[index] and not done["uncorrectable"], (
+            f"word {index} staged with bit {bit} upset: lookup gave {entry_text(done['entry'])}")
+        result = await bench.read(index)
+        assert result["entry"] == entries[index] and not result["uncorrectable"], (
+            f"word {index} staged with bit {bit} upset: read gave {entry_text(result['entry'])}")
+        singles += 1
+    for _ in range(scaled(40)):
+        index = rng.choice(words)
+        await bench.write(index, entries[index], flip=flip_mask(rng, 2))
+        done = await bench.lookup_once(rng.randrange(PORTS), FIRST_LOGICAL + index)
+        assert done["uncorrectable"], f"word {index} staged with two bits upset: lookup not flagged: {done}"
+    for index in words:
+        await bench.write(index, entries[index])
+    assert bench.model.stats.get("lookup_corrected", 0) == singles
+    assert bench.model.stats.get("lookup_uncorrectable", 0) == scaled(40)
+    await bench.finish()
+
+
 # SCRUBBER
 @cocotb.test()
 async def test_scrub_period_and_coverage(dut):
@@ -993,3 +1033,68 @@ async def test_pointer_upsets(dut):
 
     await bench.finish()
     assert not bench.model.late, bench.model.late[:3]
+
+
+@cocotb.test()
+async def test_counter_parity(dut):
+    """An upset of a table register under parity is reported in the cycle it is seen. The clear
+    index and the configuration age restart from zero, an upset clear index clears nothing once
+    the clear is done, and an upset write-back index cancels its write-back."""
+    rng = rng_for("counter_parity")
+    bench = Bench(dut, watchdog=40000)
+    await bench.start(scrub_period=3)
+    words = rng.sample(range(LOOKUP_WORDS), 8)
+    for index in words:
+        bench.submit(True, index, random_entry(rng))
+    await bench.drain()
+    table = bench.dut.u_table
+    for name, register in (("clear index", table.u_clear_index), ("configuration age", table.u_config_age)):
+        for _ in range(6):
+            await bench.run(rng.randint(1, 20))
+            # reached by name just after the bench has sampled the cycle, as in test_pointer_upsets
+            await Timer(1, unit="ps")
+            value = known(register.value_q.value)
+            register.value_q.value = value ^ (1 << rng.randrange(len(register.value_q)))
+            await ReadOnly()
+            assert known(bench.dut.parity_err_o.value) == 1, f"upset of the {name} not reported"
+            await bench.step()
+            assert known(register.value_q.value) == 0, f"{name} did not restart from zero after its upset"
+            bench.model.count("counter_upsets")
+
+    # The write-back index, while a write-back waits behind lookups and while none is due. The
+    # waiting write-back is cancelled, and the next scrub pass finds the error again.
+    index_register = table.u_writeback_index
+    cancelled = 0
+    for trial in range(8):
+        waiting = trial % 2 == 0
+        if waiting:
+            index = rng.choice(words)
+            if popcount(bench.model.words[index].noise) == 0:
+                bench.flip(index, flip_mask(rng, 1))
+            for _ in range(4000):
+                await saturate(bench, rng, [FIRST_LOGICAL + word for word in words])
+                await bench.step()
+                pending = known(table.writeback_q.value) >> INDEX_BITS & 1
+                if pending and not (bench.seen.ram is not None and bench.seen.ram[0]):
+                    break
+            else:
+                raise Violation("no write-back waiting behind lookups")
+        else:
+            await bench.drain()
+        await Timer(1, unit="ps")
+        value = known(index_register.value_q.value)
+        index_register.value_q.value = value ^ (1 << rng.randrange(INDEX_BITS))
+        await ReadOnly()
+        assert known(bench.dut.parity_err_o.value) == 1, "upset of the write-back index not reported"
+        if waiting:
+            for writeback in bench.model.writebacks:
+                writeback.optional = True
+        await bench.step()
+        assert not known(table.writeback_q.value) >> INDEX_BITS & 1, "write-back kept after its index was upset"
+        cancelled += waiting
+    assert cancelled == 4
+
+    for index in words:
+        done = await bench.lookup_once(rng.randrange(PORTS), FIRST_LOGICAL + index)
+        assert done["entry"] == bench.model.words[index].entry, f"word {index} changed after counter upsets"
+    await bench.finish()

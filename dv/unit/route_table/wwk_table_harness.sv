@@ -5,6 +5,7 @@ module wwk_table_harness
     localparam int unsigned N = NumPorts,
     localparam int unsigned W = PortW,
     localparam int unsigned D = TableDataW,
+    localparam int unsigned C = TableWordW,
     localparam int unsigned I = TableIndexW
 ) (
     input  logic                    clk_i,
@@ -22,6 +23,7 @@ module wwk_table_harness
     input  logic                    cfg_write_i,
     input  logic [           I-1:0] cfg_index_i,
     input  logic [           D-1:0] cfg_entry_i,
+    input  logic [           C-1:0] cfg_flip_i,
     output logic                    cfg_rsp_valid_o,
     output logic [           D-1:0] cfg_rsp_entry_o,
     output logic                    cfg_rsp_uncorrectable_o,
@@ -32,7 +34,8 @@ module wwk_table_harness
     output logic                    ecc_corrected_o,
     output logic                    ecc_uncorrectable_o,
     output logic [           I-1:0] ecc_index_o,
-    output logic [             2:0] tmr_err_o
+    output logic [             2:0] tmr_err_o,
+    output logic                    parity_err_o
 );
 
   lookup_req_t [N-1:0] lookup_req;
@@ -54,10 +57,13 @@ module wwk_table_harness
   assign cfg_req.valid = cfg_valid_i;
   assign cfg_req.write = cfg_write_i;
   assign cfg_req.index = cfg_index_i;
-  assign cfg_req.entry = cfg_entry_i;
+  // The configuration port hands the table an encoded word. The flip input stands for an upset
+  // of that word while the write waits.
+  assign cfg_req.word = wwk_secded_pkg::encode(cfg_entry_i) ^ cfg_flip_i;
   assign cfg_rsp_valid_o = cfg_rsp.valid;
   assign cfg_rsp_entry_o = cfg_rsp.entry;
   assign cfg_rsp_uncorrectable_o = cfg_rsp.uncorrectable;
+  assign parity_err_o = cfg_rsp.parity_err;
 
   wwk_route_table #(
       .Cfg(DefaultCfg),
