@@ -61,8 +61,9 @@ module wwk_output_port #(
   assign push_char = closing_i ? wwk_pkg::CharEep : wr_char_i;
 
   // TRANSMIT
-  // Valid is gated by the link pins so that no character leaves in the cycle the link is lost.
-  assign tx_valid_o = (count_q != '0) && !link_lost;
+  // Valid comes from the count alone, so no input pin reaches tx_valid_o. In the cycle the link
+  // is lost the head character is still offered, and the flush clears it at the next edge.
+  assign tx_valid_o = count_q != '0;
   // Bits 7:1 of an end marker are cleared at the pin, because the data flops are not protected
   // and those bits are ignored on input.
   assign tx_char_o = '{flag: flag_q[0], data: flag_q[0] ? {7'b0, data_q[0][0]} : data_q[0]};
@@ -103,20 +104,32 @@ module wwk_output_port #(
   end
 
   // CONTROL REGISTERS
-  logic [2:0] count_err;
-  logic [2:0] flag_err;
-  logic [2:0] drop_err;
+  // The count and the drop mode share one register, because every protected register pays for
+  // its own disagreement flags.
+  typedef struct packed {
+    count_t count;
+    logic   drop;
+  } state_t;
+
+  state_t       state_q;
+  state_t       state_d;
+  logic   [2:0] state_err;
+  logic   [2:0] flag_err;
 
   wwk_tmr_reg #(
-      .Width    (CountW),
+      .Width    ($bits(state_t)),
       .TmrEnable(Cfg.TmrEnable)
-  ) u_count (
+  ) u_state (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .d_i   (count_d),
-      .q_o   (count_q),
-      .err_o (count_err)
+      .d_i   (state_d),
+      .q_o   (state_q),
+      .err_o (state_err)
   );
+
+  assign state_d = '{count: count_d, drop: drop_d};
+  assign count_q = state_q.count;
+  assign drop_q  = state_q.drop;
 
   wwk_tmr_reg #(
       .Width    (Depth),
@@ -129,18 +142,7 @@ module wwk_output_port #(
       .err_o (flag_err)
   );
 
-  wwk_tmr_reg #(
-      .Width    (1),
-      .TmrEnable(Cfg.TmrEnable)
-  ) u_drop (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (drop_d),
-      .q_o   (drop_q),
-      .err_o (drop_err)
-  );
-
-  assign tmr_err_o = count_err | flag_err | drop_err;
+  assign tmr_err_o = state_err | flag_err;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -177,7 +179,7 @@ module wwk_output_port #(
   // verilog_format: off
   property stalled_character_held;
     @(posedge clk_i) disable iff (!rst_ni)
-    tx_valid_o && !tx_ready_i |=> link_lost || (tx_valid_o && $stable(tx_char_o));
+    tx_valid_o && !tx_ready_i && !link_lost |=> tx_valid_o && $stable(tx_char_o);
   endproperty
   // verilog_format: on
 
@@ -188,8 +190,8 @@ module wwk_output_port #(
       tx_valid_o && tx_char_o.flag |-> tx_char_o.data[7:1] == '0)
   else $error("end marker sent with data bits 7:1 set");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) link_lost |-> !tx_valid_o)
-  else $error("character offered while the link is down");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) link_lost |=> !tx_valid_o)
+  else $error("character offered after the link was lost");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !link_up_i |=> count_q == '0)
   else $error("buffer holds characters while the link is down");

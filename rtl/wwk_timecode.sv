@@ -17,9 +17,11 @@ module wwk_timecode #(
 
   localparam int unsigned CodeW = wwk_pkg::TimecodeW;
   localparam int unsigned TimeW = 6;  // count field, bits 5:0
+  localparam int unsigned FlagsW = CodeW - TimeW;
 
   typedef logic [CodeW-1:0] code_t;
   typedef logic [TimeW-1:0] time_t;
+  typedef logic [FlagsW-1:0] flags_t;
 
   // ENTRY REGISTERS
   logic  [NumLinks:1] entry_valid_q;
@@ -75,22 +77,39 @@ module wwk_timecode #(
 
   assign last_code_d = (|entry_valid_q) ? chosen_code : last_code_q;
 
+  // LAST CODE
+  // Only the count decides what is forwarded, so only the count is protected. The flags are
+  // read back in TIMECODE and nowhere else, which makes them data like the status counters.
+  time_t  last_time_q;
+  flags_t last_flags_q;
+
   wwk_tmr_reg #(
-      .Width    (CodeW),
+      .Width    (TimeW),
       .TmrEnable(Cfg.TmrEnable)
-  ) u_last_code (
+  ) u_last_time (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .d_i   (last_code_d),
-      .q_o   (last_code_q),
+      .d_i   (last_code_d[TimeW-1:0]),
+      .q_o   (last_time_q),
       .err_o (tmr_err_o)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_flags_q <= '0;
+    end else begin
+      last_flags_q <= last_code_d[CodeW-1:TimeW];
+    end
+  end
+
+  assign last_code_q = {last_flags_q, last_time_q};
 
   assign last_code_o = last_code_q;
 
   // FAN-OUT
-  // One code register serves every port. Link state is applied at the pin so that a code is
-  // never offered to a link that is down in the cycle it is sent.
+  // One code register serves every port. The link state is sampled with the port enables in the
+  // compare cycle, so no input pin reaches tc_valid_o. A link lost in the send cycle still sees
+  // the code offered, and its codec ignores it.
   logic  [NumLinks:1] send_q;
   code_t              send_code_q;
 
@@ -99,14 +118,14 @@ module wwk_timecode #(
       send_q      <= '0;
       send_code_q <= '0;
     end else begin
-      send_q <= {NumLinks{forward}} & port_enable_i & ~chosen;
+      send_q <= {NumLinks{forward}} & port_enable_i & link_up_i & ~chosen;
       if (forward) begin
         send_code_q <= chosen_code;
       end
     end
   end
 
-  assign tc_valid_o = send_q & link_up_i;
+  assign tc_valid_o = send_q;
 
   for (genvar port = 1; port <= NumLinks; port++) begin : gen_code_out
     assign tc_code_o[port] = send_code_q;
@@ -140,8 +159,9 @@ module wwk_timecode #(
     localparam logic [NumLinks:1] Lower = (NumLinks)'((1 << (port - 1)) - 1);
     localparam logic [NumLinks:1] Self = (NumLinks)'(1 << (port - 1));
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni) tc_valid_o[port] |-> link_up_i[port])
-    else $error("time-code sent to port %0d while its link is down", port);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        tc_valid_o[port] |-> $past(link_up_i[port]))
+    else $error("time-code sent to port %0d whose link was down", port);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         tc_valid_o[port] |-> $past(port_enable_i[port]))
@@ -150,7 +170,7 @@ module wwk_timecode #(
     // Source of the forwarded code
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         in_sequence[port] && (in_sequence & Lower) == '0
-        |=> tc_valid_o == (link_up_i & $past(port_enable_i) & ~Self)
+        |=> tc_valid_o == ($past(link_up_i) & $past(port_enable_i) & ~Self)
             && tc_code_o[1] == $past(entry_code_q[port]))
     else $error("in-sequence code from port %0d not sent to the right ports", port);
 

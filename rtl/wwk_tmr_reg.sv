@@ -37,17 +37,23 @@ module wwk_tmr_reg #(
     assign q_o = (replica_a & replica_b) | (replica_b & replica_c) | (replica_a & replica_c);
 
     // DISAGREEMENT FLAGS
-    // One flag per register, not per bit, to save area. Under a single upset the odd replica is
-    // named exactly. Two replicas upset in different bits of one register in one cycle blame
-    // replica b, which the counters accept because the design assumes single upsets.
-    logic disagree_ab;
-    logic disagree_bc;
+    // A single bit compares each replica with the vote, which takes three XOR where the word
+    // form takes two XOR and three gates. A word forms one flag per register, not per bit, to
+    // save area. Under a single upset the odd replica is named exactly. Two replicas upset in
+    // different bits of one word in one cycle blame replica b, which the counters accept because
+    // the design assumes single upsets.
+    if (Width == 1) begin : gen_flag_bit
+      assign err_o = {replica_c, replica_b, replica_a} ^ {3{q_o}};
+    end else begin : gen_flag_word
+      logic disagree_ab;
+      logic disagree_bc;
 
-    assign disagree_ab = |(replica_a ^ replica_b);
-    assign disagree_bc = |(replica_b ^ replica_c);
-    assign err_o[0] = disagree_ab && !disagree_bc;
-    assign err_o[1] = disagree_ab && disagree_bc;
-    assign err_o[2] = !disagree_ab && disagree_bc;
+      assign disagree_ab = |(replica_a ^ replica_b);
+      assign disagree_bc = |(replica_b ^ replica_c);
+      assign err_o[0] = disagree_ab && !disagree_bc;
+      assign err_o[1] = disagree_ab && disagree_bc;
+      assign err_o[2] = !disagree_ab && disagree_bc;
+    end
   end else begin : gen_plain
     logic [Width-1:0] value_q;
 
