@@ -40,7 +40,7 @@ SYNTH_NETLISTS := $(foreach build,$(SYNTH_BUILDS),\
 
 synth: $(SYNTH_NETLISTS)
 	$(PYTHON) syn/report.py --dir $(SYNTH_DIR) --tmr default --plain notmr \
-	  --out $(SYNTH_DIR)/report.txt
+	  --known syn/known_misses.txt --out $(SYNTH_DIR)/report.txt
 
 $(SYNTH_DIR)/%/flat/netlist.v: $(SYNTH_INPUTS)
 	@rm -rf $(dir $@) && mkdir -p $(dir $@)

@@ -57,5 +57,24 @@ report_checks -path_count $opt(ends) -format end > $opt(out)/setup_ends.txt
 report_checks -path_count $opt(paths) > $opt(out)/setup_paths.txt
 report_estimate -path_count 4 > $opt(out)/estimate.txt
 
+# PATHS FROM INPUT PORTS TO OUTPUT PORTS
+# One section per input bus, because the end format names only the worst start of an endpoint,
+# so one bus could hide another. The reset exception is lifted here, after the timing reports,
+# because a false path would also hide a combinational path from rst_ni.
+unset_path_exceptions -from [get_ports rst_ni]
+set buses {}
+foreach port [all_inputs] {
+  regsub {\[[0-9]+\]$} [get_full_name $port] {} bus
+  dict lappend buses $bus $port
+}
+set port_paths $opt(out)/port_paths.txt
+close [open $port_paths w]
+dict for {bus ports} $buses {
+  set handle [open $port_paths a]
+  puts $handle "From $bus"
+  close $handle
+  report_checks -from $ports -to [all_outputs] -path_count $opt(ends) -format end >> $port_paths
+}
+
 # The netlist comes last, since make takes it as the sign of a finished run.
 write_netlist $opt(out)/netlist.v
