@@ -11,3 +11,6 @@ $(BUILD)/elab/%: $(RTL_FILES) syn/fakeram7_256x32_bb.v
 
 # SYNTHESIS
 include tools/synth.mk
+
+# LAYOUT, EQUIVALENCE AND GATE LEVEL
+include tools/pnr.mk
