@@ -45,11 +45,18 @@ module wwk_tmr_reg #(
     if (Width == 1) begin : gen_flag_bit
       assign err_o = {replica_c, replica_b, replica_a} ^ {3{q_o}};
     end else begin : gen_flag_word
+      // The per-bit differences are kept so that each maps to one XOR2 cell. Left free, synthesis
+      // folds them into the vote and the OR tree as AO221 and AO32 cells behind inverters, which
+      // is smaller in area but costs more cells.
+      (* keep = "true" *) logic [Width-1:0] differ_ab;
+      (* keep = "true" *) logic [Width-1:0] differ_bc;
       logic disagree_ab;
       logic disagree_bc;
 
-      assign disagree_ab = |(replica_a ^ replica_b);
-      assign disagree_bc = |(replica_b ^ replica_c);
+      assign differ_ab = replica_a ^ replica_b;
+      assign differ_bc = replica_b ^ replica_c;
+      assign disagree_ab = |differ_ab;
+      assign disagree_bc = |differ_bc;
       assign err_o[0] = disagree_ab && !disagree_bc;
       assign err_o[1] = disagree_ab && disagree_bc;
       assign err_o[2] = !disagree_ab && disagree_bc;
