@@ -378,9 +378,20 @@ module wwk_router
     else $error("input %0d kept its output after the end marker or the abandon", port);
 
     // An input keeps its output until it is released, and never moves to another one.
+    logic [NumPorts-1:0] owned_before;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        owned_before <= '0;
+      end else begin
+        owned_before <= owned_by_input;
+      end
+    end
+
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        owned_by_input != '0 |=> owned_by_input == '0 || $stable(owned_by_input))
-    else $error("input %0d moved to another output while sending", port);
+        owned_before != '0 && owned_by_input != '0 |-> owned_by_input == owned_before)
+    else $error("input %0d moved to another output while sending: %b then %b", port,
+                owned_before, owned_by_input);
   end
 `endif
 
