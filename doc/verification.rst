@@ -33,12 +33,47 @@ test_reset                 reset in mid-traffic, a transfer in the first cycle a
                            random start state
 test_perf                  latency, permutation throughput and group busy figures
 test_registers             reset values and access rules of the register map
+test_apb                   back-to-back register transfers with no wait state, with
+                           unmapped and table addresses among them, table-window accesses
+                           under full lookup load, APB inputs changing inside idle, setup
+                           and access cycles, PREADY low outside access phases
+test_config_race           an APB transfer and a command on one register or table entry,
+                           with the APB setup phase swept across the command's access
 test_commands              use case 4: command packets, every status and drop case
 test_timecode              use case 5 and DR-10
-test_upset                 use case 3: single upsets of TMR replicas under traffic, the
-                           buffer flag sweep, slot-mask parity re-request
+test_upset                 use case 3: single upsets of TMR replicas and parity-protected
+                           registers under traffic, every parity register flipped in turn,
+                           the buffer flag sweep, slot-mask parity re-request, the interrupt
+                           state
+test_staged_write          upsets of a table write that waits for the reset-time clear
 test_stress                random link drops and short timeouts under traffic
 =========================  ==================================================================
+
+Upsets
+------
+
+The upset tests find every ``wwk_tmr_reg`` and ``wwk_parity_reg`` instance by walking the
+hierarchy, and fail if the TMR build shows no replicas or no parity flop. A flip is made
+between a falling and the next rising edge, and the model is told of it:
+
+=============================  ===========================================  ================
+Flip                           Counted in                                   IRQ bit
+=============================  ===========================================  ================
+one replica of a TMR register  DISAGREE of that replica, one per flip       0
+value or parity flop           PARITY_ERRORS, one per flip                  6
+slot-mask bit, waiting input   PARITY_ERRORS, one or more                   6
+=============================  ===========================================  ================
+
+A parity-protected register is rewritten every cycle, so a flip fails its check in exactly
+one cycle. A slot mask fails its check until its input loads it again, which the
+specification does not time, so the slot tests require the count to move and then to stop.
+Slot masks of idle inputs may not be checked at all, and there only the interrupt bit is
+held against the count.
+
+The staged table write is flipped while it waits for the reset-time clear, in one replica of
+the request and in one bit of the encoded word. The entry must then read back as written,
+the entries whose index differs in one bit must stay clear, and a packet routed by the entry
+must count one corrected error when the word was flipped.
 
 Unit benches
 ------------
@@ -76,7 +111,8 @@ requires every cover point of ``dv/tb/wwk_cover.sv`` to be hit:
 * an uncorrectable lookup, and a table write meeting a lookup
 * all 16 links transmitting in one cycle
 * a forwarded time-code, an invalid destination, a timeout
-* an APB table-window access, and a command reply entering input 0
+* an APB table-window access, one with wait states, and two APB transfers back to back
+* a command reply entering input 0
 
 Mutants
 -------

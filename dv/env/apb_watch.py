@@ -35,11 +35,13 @@ class ApbWatch:
     transfer's cycles compare directly with the cycles of the characters.
     """
 
-    def __init__(self, env):
+    def __init__(self, env, idle_ready=False):
         self.env = env
         self.dut = env.dut
         self.transfers = []
         self.current = None
+        self.idle_ready = idle_ready  # fail on PREADY high outside an access phase
+        self.idle_cycles = 0
         self.env.bank.at(self.env.cycle + 1, self._tick)
 
     def _value(self, name):
@@ -52,6 +54,11 @@ class ApbWatch:
     def _tick(self):
         cycle = self.env.cycle
         self.env.bank.at(cycle + 1, self._tick)
+        if self.idle_ready and not self.env.bank.in_reset and not (self._value("psel") and self._value("penable")):
+            if self._value("pready"):
+                phase = "a setup phase" if self._value("psel") else "an idle cycle"
+                raise AssertionError(f"cycle {cycle}: apb_pready is high in {phase}")
+            self.idle_cycles += 1
         if not self._value("psel"):
             if self.current is not None and self.current.done is None:
                 # the transfer was abandoned by a reset of the bus

@@ -2,6 +2,8 @@ import logging
 
 from cocotb.handle import HierarchyArrayObject, HierarchyObject
 
+from upsets import repeats_parent
+
 RAM_MODULE = "wwk_sram_sp"
 TABLE_WORDS = 224
 STORED_BITS = 25  # SECDED table word in bits 24:0 of each RAM word
@@ -21,6 +23,8 @@ def find_rams(root):
 
     def walk(scope):
         for child in scope:
+            if repeats_parent(scope, child):
+                continue
             if isinstance(child, HierarchyArrayObject):
                 walk(child)
             elif isinstance(child, HierarchyObject):

@@ -185,7 +185,7 @@ def test_reset_values():
     expected = {
         0x000: 0x5757_4B01, 0x004: 0x1FFFF, 0x008: 0x1FFFF, 0x00C: 4000, 0x010: 8,
         0x014: 1024, 0x018: 0, 0x01C: 3, 0x020: 0, 0x024: 0, 0x028: 0, 0x02C: 0, 0x030: 0,
-        0x034: 0, 0x038: 0, 0x03C: 0, 0x040: 0, 0x044: 0, 0x048: 0,
+        0x034: 0, 0x038: 0, 0x03C: 0, 0x040: 0, 0x044: 0, 0x048: 0, 0x04C: 0,
     }
     for address, value in expected.items():
         assert model.reg_read(address) == (value, False), hex(address)
@@ -199,7 +199,7 @@ def test_build_register():
 
 
 def test_unmapped(model):
-    for address in (0x04C, 0x100, 0x3FC, 0x780, 0xFFC, 0x782):
+    for address in (0x050, 0x100, 0x3FC, 0x780, 0xFFC, 0x782):
         assert model.reg_read(address) == (0, True), hex(address)
         assert model.reg_write(address, 0xFFFF_FFFF) is True
 
@@ -260,6 +260,37 @@ def test_counters_write_clear(model):
     assert model.reg_read(0x02C)[0] == 0
     with pytest.raises(ValueError):
         RouterModel(tmr=False).note_disagree(0)
+
+
+@pytest.mark.parametrize("tmr", [True, False])
+def test_parity_errors_counter(tmr):
+    model = RouterModel(tmr=tmr)
+    model.note_parity()
+    model.note_parity(cycles=2)
+    assert model.reg_read(0x04C) == (3, False)
+    assert model.reg_read(0x020)[0] == 1 << 6
+    assert model.reg_write(0x04C, 0x1234_5678) is False
+    assert model.reg_read(0x04C)[0] == 0
+    assert model.reg_read(0x020)[0] == 1 << 6
+    model.note_parity(cycles=0x20000)
+    assert model.reg_read(0x04C)[0] == 0xFFFF
+    model.reg_write(0x04C, 0, strb=0)
+    assert model.reg_read(0x04C)[0] == 0xFFFF
+
+
+def test_parity_irq_bit(model):
+    model.reg_write(0x024, 0xFFFF_FFFF)
+    assert model.reg_read(0x024)[0] == 0x7F
+    assert not model.irq
+    model.note_parity()
+    assert model.irq
+    model.reg_write(0x020, 1 << 6, strb=0x2)
+    assert model.reg_read(0x020)[0] == 1 << 6
+    model.reg_write(0x020, 1 << 6, strb=0x1)
+    assert model.reg_read(0x020)[0] == 0
+    assert not model.irq
+    model.note_parity(cycles=0)
+    assert model.reg_read(0x020)[0] == 0
 
 
 def test_irq_output(model):

@@ -35,6 +35,7 @@ ECC_LAST_INDEX = 0x03C
 TIMEOUT_FLAGS = 0x040
 INVALID_FLAGS = 0x044
 CMD_DROPPED = 0x048
+PARITY_ERRORS = 0x04C
 TABLE_BASE = 0x400
 TABLE_END = TABLE_BASE + 4 * TABLE_WORDS
 
@@ -48,6 +49,8 @@ IRQ_UNCORRECTABLE = 2
 IRQ_TIMEOUT = 3
 IRQ_INVALID_ADDR = 4
 IRQ_CMD_DROPPED = 5
+IRQ_PARITY = 6
+IRQ_MASK = 0x7F
 
 # TABLE ENTRY FIELDS
 ENTRY_MASK = PORT_MASK
@@ -79,8 +82,8 @@ REGISTERS = {
     SCRUB_PERIOD: ("SCRUB_PERIOD", RW, 1024, 0xFFFF),
     TIMECODE: ("TIMECODE", RO, 0, 0xFF),
     BUILD: ("BUILD", RO, 0, 0x3),
-    IRQ_STATUS: ("IRQ_STATUS", W1C, 0, 0x3F),
-    IRQ_ENABLE: ("IRQ_ENABLE", RW, 0, 0x3F),
+    IRQ_STATUS: ("IRQ_STATUS", W1C, 0, IRQ_MASK),
+    IRQ_ENABLE: ("IRQ_ENABLE", RW, 0, IRQ_MASK),
     DISAGREE_0: ("DISAGREE_0", WC, 0, COUNT_MAX),
     DISAGREE_1: ("DISAGREE_1", WC, 0, COUNT_MAX),
     DISAGREE_2: ("DISAGREE_2", WC, 0, COUNT_MAX),
@@ -90,6 +93,7 @@ REGISTERS = {
     TIMEOUT_FLAGS: ("TIMEOUT_FLAGS", W1C, 0, PORT_MASK),
     INVALID_FLAGS: ("INVALID_FLAGS", W1C, 0, PORT_MASK),
     CMD_DROPPED: ("CMD_DROPPED", WC, 0, COUNT_MAX),
+    PARITY_ERRORS: ("PARITY_ERRORS", WC, 0, COUNT_MAX),
 }
 REGISTER_BY_NAME = {spec[0]: offset for offset, spec in REGISTERS.items()}
 DISAGREE = (DISAGREE_0, DISAGREE_1, DISAGREE_2)
@@ -318,6 +322,14 @@ class RouterModel:
         self._regs[offset] = min(COUNT_MAX, self._regs[offset] + cycles)
         if cycles:
             self._raise_irq(IRQ_DISAGREE)
+
+    def note_parity(self, cycles=1):
+        """Cycles in which a parity-protected register failed its check, in any build."""
+        if cycles < 0:
+            raise ValueError(f"negative cycle count {cycles}")
+        self._regs[PARITY_ERRORS] = min(COUNT_MAX, self._regs[PARITY_ERRORS] + cycles)
+        if cycles:
+            self._raise_irq(IRQ_PARITY)
 
     def note_ecc(self, index, uncorrectable=False):
         offset = ECC_UNCORRECTABLE if uncorrectable else ECC_CORRECTED

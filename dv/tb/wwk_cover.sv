@@ -21,6 +21,7 @@ module wwk_cover
     input logic        [NumPorts-1:0] lookup_gnt,
     input table_req_t                 table_req,
     input apb_req_t                   apb_req_i,
+    input apb_rsp_t                   apb_rsp_o,
     input logic        [  NumLinks:1] tc_valid_o,
     input logic        [NumPorts-1:0] invalid_event,
     input logic        [NumPorts-1:0] timeout_event
@@ -80,6 +81,20 @@ module wwk_cover
     end
   end
 
+  // APB TRANSFER ENDS
+  logic apb_done;
+  logic apb_done_q;
+
+  assign apb_done = apb_req_i.psel && apb_req_i.penable && apb_rsp_o.pready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      apb_done_q <= 1'b0;
+    end else begin
+      apb_done_q <= apb_done;
+    end
+  end
+
   // COVER POINTS
   cover_header_then_end :
   cover property (@(posedge clk_i) disable iff (!rst_ni) |header_then_end);
@@ -133,6 +148,14 @@ module wwk_cover
   cover_apb_table_access :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       apb_req_i.psel && apb_req_i.penable && apb_req_i.paddr >= 12'h400);
+
+  cover_apb_back_to_back :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_done_q && apb_req_i.psel && !apb_req_i.penable);
+
+  cover_apb_table_wait :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_req_i.psel && apb_req_i.penable && !apb_rsp_o.pready && apb_req_i.paddr >= 12'h400);
 
   cover_command_reply_ends :
   cover property (@(posedge clk_i) disable iff (!rst_ni) rx_transfer[0] && in_char[0].flag);

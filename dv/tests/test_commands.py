@@ -32,7 +32,7 @@ def malformed(rng, reply_path):
     elif kind == "opcode":
         chars = command(reply_path, rng.choice([0, 3, 0x81, 0xFF]), address)
     elif kind == "unmapped":
-        chars = command(reply_path, OP_READ, rng.choice([0x04C, 0x200, 0xFFC]))
+        chars = command(reply_path, OP_READ, rng.choice([0x050, 0x200, 0xFFC]))
     elif kind == "high":
         chars = command(reply_path, OP_WRITE, 0x1000 | SCRUB_PERIOD, 5)
     elif kind == "eep":

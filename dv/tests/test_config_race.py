@@ -14,8 +14,8 @@ from traffic import EEP, command, table_address
 SOURCE = 2
 REPLY_PORT = 3
 LEAD = 10                 # idle cycles before the command's header
-WINDOW = range(-6, 15)    # APB access cycle minus the cycle of the command's EOP
-APB_LEAD = 2              # a host request made in cycle n has its access phase in cycle n + 2
+WINDOW = range(-7, 14)    # APB setup cycle minus the cycle of the command's EOP
+SETUP_LEAD = 1            # a host request made in cycle n has its setup phase in cycle n + 1
 TABLE_WAIT_LIMIT = 16     # table answer bound, on top of the RAM pipeline
 
 ENTRY_A = table_address(90)
@@ -28,6 +28,7 @@ CASES = [
     ("same register, APB reads", ("read", TIMEOUT_PRESCALE), ("write", TIMEOUT_PRESCALE)),
     ("same register, command reads", ("write", IRQ_ENABLE), ("read", IRQ_ENABLE)),
     ("counter cleared by APB, command reads", ("write", CMD_DROPPED), ("read", CMD_DROPPED)),
+    ("counter cleared by command, APB reads", ("read", CMD_DROPPED), ("write", CMD_DROPPED)),
     ("different registers", ("write", IRQ_ENABLE), ("write", SCRUB_PERIOD)),
     ("same entry, both write", ("write", ENTRY_A), ("write", ENTRY_A)),
     ("same entry, APB reads", ("read", ENTRY_A), ("write", ENTRY_A)),
@@ -99,7 +100,7 @@ async def prepare(env, case):
 
 
 async def trial(env, watch, case, offset):
-    """One command and, unless offset is None, one APB access `offset` cycles after its EOP."""
+    """One command and, unless offset is None, one APB transfer whose setup phase is `offset` cycles after its EOP."""
     rng = env.rng
     name, apb, access = case
     await prepare(env, case)
@@ -148,7 +149,7 @@ async def trial(env, watch, case, offset):
             return
         planned["eop"] = item.start_cycle + len(chars) - 1
         if offset is not None:
-            env.bank.at(planned["eop"] + offset - APB_LEAD, request)
+            env.bank.at(planned["eop"] + offset - SETUP_LEAD, request)
 
     env.bank.at(env.cycle + 1, arm)
     await env.until(lambda: item.end_cycle is not None and len(env.tx_log[REPLY_PORT]) > records,
@@ -174,7 +175,7 @@ async def trial(env, watch, case, offset):
     else:
         assert len(seen_apb) == 1 and seen_apb[0].done is not None, seen_apb
         transfer = seen_apb[0]
-        assert transfer.access - eop == offset, f"{name}: APB access in cycle {transfer.access}, EOP in {eop}"
+        assert transfer.setup - eop == offset, f"{name}: APB setup in cycle {transfer.setup}, EOP in {eop}"
         waits = transfer.waits
 
     final = {}
@@ -201,8 +202,9 @@ async def trial(env, watch, case, offset):
     return Outcome(0 if offset is None else offset, orders if offset is not None else set(), latency, waits)
 
 
-def analyse(name, apb, baseline, outcomes):
+def analyse(case, baseline, outcomes):
     """Order and timing rules over one sweep; returns the offsets where the two met."""
+    name, apb, access = case
     for outcome in outcomes:
         assert outcome.latency >= baseline.latency, (name, outcome, baseline)
 
@@ -210,6 +212,12 @@ def analyse(name, apb, baseline, outcomes):
     met = [outcome for outcome in outcomes if outcome.latency > baseline.latency]
     assert met, (f"{name}: the command was never held back by the APB access across offsets "
                  f"{WINDOW.start} to {WINDOW.stop - 1}, so no same-cycle meeting was seen: {outcomes}")
+
+    # A register access waits only in the cycle of an APB setup phase, so between two
+    # registers the meeting is a single offset and costs the command a single cycle.
+    if not is_table(apb[1]) and not is_table(access[1]):
+        assert len(met) == 1 and met[0].latency == baseline.latency + 1, \
+            (f"{name}: the command was held back at {len(met)} offsets or by more than one cycle", met, baseline)
 
     if is_table(apb[1]):
         limit = baseline.waits + TABLE_WAIT_LIMIT
@@ -228,8 +236,9 @@ def analyse(name, apb, baseline, outcomes):
             assert outcome.orders == {"apb first"}, (f"{name}: where the two met the command went "
                                                      f"first", outcome)
 
-        # An APB access in the cycle of the command's own access holds it back and goes
-        # first, and one cycle later the command goes first.
+        # An APB setup phase in the cycle of the command's own access holds it back and goes
+        # first, and one cycle later the command goes first. An APB read whose access phase
+        # meets the command's write still returns the value of its setup phase.
         latest = max(outcome.offset for outcome in met)
         switch = next(outcome.offset for outcome in decided if outcome.orders == {"command first"})
         assert switch == latest + 1, (f"{name}: the order changes at {switch:+d}, the last meeting "
@@ -243,7 +252,7 @@ async def test_apb_and_command_race(dut):
     env = Env(dut, seed=1301, watchdog=80_000, **build_options())
     await env.start()
     await check_build(env)
-    watch = ApbWatch(env)
+    watch = ApbWatch(env, idle_ready=True)
     await env.write(SCRUB_PERIOD, 0)
     await env.drain(quiet=16)
 
@@ -261,7 +270,7 @@ async def test_apb_and_command_race(dut):
             baseline.waits = 0
 
         outcomes = [await trial(env, watch, case, offset) for offset in WINDOW]
-        meetings[name] = analyse(name, apb, baseline, outcomes)
+        meetings[name] = analyse(case, baseline, outcomes)
         env.log.info("%s: reply %d cycles after the EOP alone, APB %d waits alone", name,
                      baseline.latency, baseline.waits)
         env.log.info("%s: %s", name, outcomes)

@@ -4,8 +4,8 @@ from env import Env
 from model.wwk_model import PORT_ENABLE, TIMEOUT_LIMIT, TIMEOUT_PRESCALE
 from traffic import table_address
 
-REGISTERS = list(range(0x000, 0x04C, 4))
-UNMAPPED = [0x04C, 0x050, 0x100, 0x200, 0x3FC, table_address(255) + 4, 0x7FC, 0xFFC]
+REGISTERS = list(range(0x000, 0x050, 4))
+UNMAPPED = [0x050, 0x054, 0x100, 0x200, 0x3FC, table_address(255) + 4, 0x7FC, 0xFFC]
 UNALIGNED = [0x001, 0x006, 0x00F, 0x403, 0x77E]
 TABLE_FIRST = table_address(32)
 TABLE_LAST = table_address(255)

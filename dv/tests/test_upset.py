@@ -5,17 +5,25 @@ from cocotb.triggers import FallingEdge
 
 from env import Env
 from traffic import EEP, EOP, LINKS, command, path_packet, payload, random_route, table_address
-from upsets import DISAGREE, SlotMasks, check_counters, port_bits, register_at, tmr_registers
+from upsets import (
+    DISAGREE, PARITY_ERRORS, ParityRegister, SlotMasks, check_counters, find_protected, parity_registers,
+    port_bits, protected_at, register_at, tmr_registers,
+)
 
 ID = 0x000
 IRQ_STATUS = 0x020
 IRQ_ENABLE = 0x024
 INVALID_FLAGS = 0x044
+CMD_DROPPED = 0x048
 OP_READ = 0x01
+IRQ_DISAGREE = 1 << 0
+IRQ_PARITY = 1 << 6
+IRQ_ALL = 0x7F
 
 FLIPS = 200
 FLIP_GAP = (8, 24)
 CHECK_EVERY = 25
+PARITY_SHARE = 0.4
 POLL = 64
 
 
@@ -80,18 +88,26 @@ def pick_bit(registers, rng):
 async def flip_when(env, register, replica, bit, wanted, patience=POLL, ones=None):
     """Flip once the bit holds `wanted`, or after `patience` cycles. True if it held it.
 
-    `ones`, a one-element list, collects the bits seen at 1 while waiting.
+    `register` is a TmrRegister, whose `replica` is flipped, or a ParityRegister. `ones`, a
+    one-element list, collects the bits seen at 1 while waiting.
     """
+    parity = isinstance(register, ParityRegister)
     for _ in range(patience):
         await FallingEdge(env.dut.clk)
-        value = register.read(replica)
+        value = register.read() if parity else register.read(replica)
         if ones is not None:
             ones[0] |= value
         if value >> bit & 1 == wanted:
-            register.flip(replica, bit)
-            return True
-    register.flip(replica, bit)
-    return False
+            break
+    else:
+        wanted = None
+    if parity:
+        register.flip(bit)
+        env.model.note_parity()
+    else:
+        register.flip(replica, bit)
+        env.model.note_disagree(replica)
+    return wanted is not None
 
 
 class TableReader:
@@ -119,66 +135,17 @@ class TableReader:
             await self.env.cycles(self.env.rng.randint(0, 6))
 
 
-@cocotb.test()
-async def test_tmr_random_upsets(dut):
-    """Single upsets in random replicas of random TMR registers under path, logical, command and APB traffic."""
-    env = Env(dut, seed=3101, watchdog=40_000)
-    await env.start()
-    rng = env.rng
-    registers = await tmr_registers(env)
-    await env.write(IRQ_ENABLE, 1)
-    headers = await random_groups(env, 10)
-    traffic = Traffic(env, headers, commands=0.03)
-    random_backpressure(env)
-    reader = TableReader(env, headers)
-    reader.start()
-
-    # UPSETS UNDER TRAFFIC
-    flips = Counter()
-    hits = Counter()
-    cleared = False
-    for number in range(1, FLIPS + 1):
-        traffic.top_up(LINKS)
-        await env.cycles(rng.randint(*FLIP_GAP))
-        if registers:
-            register, bit = pick_bit(registers, rng)
-            replica = rng.randrange(3)
-            await FallingEdge(dut.clk)
-            register.flip(replica, bit)
-            env.model.note_disagree(replica)
-            flips[replica] += 1
-            hits[register.name.split(".")[-1]] += 1
-
-        if number % CHECK_EVERY == 0:
-            await reader.stop()
-            await check_counters(env)
-            await env.check_irq()
-            if number == FLIPS // 2:
-                # counting and the interrupt must start again after a clear
-                for addr in DISAGREE:
-                    await env.write(addr, 0)
-                await env.write(IRQ_STATUS, 1)
-                await env.check_irq()
-                cleared = True
-                flips.clear()
-            random_backpressure(env)
-            reader.start()
-
-    await reader.stop()
-    stats = await env.finish()
-    counts = await check_counters(env)
-    env.log.info("flips per replica since the clear %s, DISAGREE_0..2 read %s, %d table reads",
-                 dict(sorted(flips.items())), counts[:3], reader.reads)
-    env.log.info("flips per register name %s", dict(sorted(hits.items())))
-    assert stats["exact"] == env.board.stats["expected"], stats
-    assert stats["exact"] > 400 and reader.reads > 100, (stats, reader.reads)
-    if registers:
-        assert cleared and sum(hits.values()) == FLIPS and min(flips[replica] for replica in range(3)) > 0, \
-            (flips, hits)
-        assert counts[:3] == [flips[replica] for replica in range(3)], (counts, flips)
-    else:
-        assert counts[:3] == [0, 0, 0], counts
-    await env.check_registers([INVALID_FLAGS])
+def pick_flip(tmr, parity, rng):
+    """A replica bit or, four times in ten, a bit of a parity register (value or parity flop)."""
+    if parity and rng.random() < PARITY_SHARE:
+        index = rng.randrange(sum(register.bits for register in parity))
+        for register in parity:
+            if index < register.bits:
+                return "parity", register, None, index
+            index -= register.bits
+        raise AssertionError("bit index out of range")
+    register, bit = pick_bit(tmr, rng)
+    return "replica", register, rng.randrange(3), bit
 
 
 @cocotb.test()
@@ -237,7 +204,7 @@ async def test_upsets_in_one_cycle(dut):
 
 @cocotb.test()
 async def test_flag_sweep(dut):
-    """Every bit of one replica of input 1's control register and of output 2's flags, flipped at 1 and at 0."""
+    """Every bit of input 1's control register and of the protected registers of output 2, flipped at 1 and at 0."""
     env = Env(dut, seed=3102, watchdog=40_000)
     await env.start()
     rng = env.rng
@@ -257,10 +224,15 @@ async def test_flag_sweep(dut):
                 end = EEP if rng.random() < 0.2 else EOP
                 env.send(source, traffic.packet(source, targets=targets, end=end))
 
+    # Every protected register of output 2 is swept, held in replicas or with parity.
     targets = []
+    outputs = []
     if registers:
-        targets = [(register_at(registers, "gen_input[1].u_input.u_ctrl_regs"), rng.randrange(3)),
-                   (register_at(registers, "gen_output[2].u_output.u_flag"), rng.randrange(3))]
+        found = find_protected(dut)
+        outputs = [register for register in (*found.tmr, *found.parity) if ".gen_output[2].u_output." in register.path]
+        assert outputs, "output 2 holds no protected register"
+        targets = [(protected_at(dut, "gen_input[1].u_input.u_ctrl_regs"), rng.randrange(3)),
+                   *((register, rng.randrange(3)) for register in outputs)]
 
     # SWEEP
     flips = Counter()
@@ -268,22 +240,23 @@ async def test_flag_sweep(dut):
     for register, replica in targets:
         ones = [0]
         # narrow registers get several passes, at other moments of the traffic
+        parity = isinstance(register, ParityRegister)
         for _ in range(max(2, 16 // register.width)):
-            for bit in range(register.width):
+            for bit in range(register.bits if parity else register.width):
                 for wanted in (1, 0):
                     top_up()
                     hit = await flip_when(env, register, replica, bit, wanted, ones=ones)
                     met[(register.name, bit, wanted)] = met.get((register.name, bit, wanted), False) or hit
-                    env.model.note_disagree(replica)
-                    flips[replica] += 1
+                    flips["parity" if parity else replica] += 1
                     await env.cycles(rng.randint(4, 12))
         await check_counters(env)
         missed = sorted((bit, wanted) for (name, bit, wanted), hit in met.items()
                         if name == register.name and not hit)
         never = [bit for bit in range(register.width) if not ones[0] >> bit & 1]
-        env.log.info("%s replica %d: %d bits swept, each flipped while at 1 and while at 0, except "
+        env.log.info("%s %s: %d bits swept, each flipped while at 1 and while at 0, except "
                      "(bit, value) %s, which held the other value for %d cycles; bits never seen at 1 %s",
-                     register.name, replica, register.width, missed, POLL, never)
+                     register.name, "with parity" if parity else f"replica {replica}", register.width, missed,
+                     POLL, never)
     if not registers:
         for _ in range(700):
             top_up()
@@ -291,13 +264,17 @@ async def test_flag_sweep(dut):
 
     stats = await env.finish()
     counts = await check_counters(env)
-    env.log.info("DISAGREE_0..2 read %s, scoreboard %s", counts[:3], stats)
+    env.log.info("DISAGREE_0..2 read %s, PARITY_ERRORS %d, scoreboard %s", counts[:3], counts[4], stats)
     assert stats["exact"] == env.board.stats["expected"] > 150, stats
     if registers:
         assert counts[:3] == [flips[replica] for replica in range(3)], (counts, flips)
-        flag = targets[1][0]
-        assert all(met[(flag.name, bit, 1)] for bit in range(flag.width)), \
-            "an output 2 flag was never seen set, so its upset from 1 to 0 was not exercised"
+        assert counts[4] == flips["parity"], (counts, flips)
+        assert any(met[(register.name, bit, 1)] for register in outputs for bit in range(register.width)), \
+            "no bit of output 2 was seen set, so no upset from 1 to 0 was exercised there"
+        for register in outputs:
+            if register.name.endswith("u_flag"):
+                assert all(met[(register.name, bit, 1)] for bit in range(register.width)), \
+                    "an output 2 flag was never seen set, so its upset from 1 to 0 was not exercised"
     else:
         assert counts[:3] == [0, 0, 0], counts
 
@@ -333,6 +310,7 @@ async def test_slot_mask_upset(dut):
     kinds = ["clear", "set free", "set port 0"] * 6
     rng.shuffle(kinds)
     restored = 0
+    parity_cycles = []
     for trial, kind in enumerate(kinds):
         busy, other, blocker, other_blocker, requester, free = rng.sample(links, 6)
         logical = trial % 2 == 1
@@ -357,6 +335,7 @@ async def test_slot_mask_upset(dut):
             env.send(source, [rng.choice(spare), *traffic.body(source, 40), EOP])
 
         # UPSET
+        await env.read(PARITY_ERRORS)
         await FallingEdge(dut.clk)
         held = slots.read(requester)
         assert held == mask, (f"trial {trial}: input {requester} should wait with mask {mask:#07x}, "
@@ -377,10 +356,18 @@ async def test_slot_mask_upset(dut):
                 came_back = True
                 break
         restored += came_back
+
+        # The slot fails its check from the upset until the input loads it again, a span the
+        # specification does not fix, so the count is read, must have moved and must then stay.
         await env.cycles(rng.randint(0, 20))
+        counted = await env.read(PARITY_ERRORS, check=False) - env.model.reg_read(PARITY_ERRORS)[0]
+        assert counted >= 1, f"trial {trial}: the slot-mask upset was not counted in PARITY_ERRORS"
+        env.model.note_parity(counted)
+        parity_cycles.append(counted)
         env.hold(busy, False)
         env.hold(other, False)
         await env.drain(quiet=32)
+        await env.check_registers([PARITY_ERRORS, IRQ_STATUS])
 
         # LEFT ONCE ON ITS OWN MASK
         left = departures(env, body, header if logical else None)
@@ -392,8 +379,9 @@ async def test_slot_mask_upset(dut):
     stats = await env.finish()
     env.log.info("%d of %d upset masks were re-issued while the request waited, scoreboard %s",
                  restored, len(kinds), stats)
+    env.log.info("PARITY_ERRORS moved by %s per upset", parity_cycles)
     assert stats["exact"] == env.board.stats["expected"], stats
-    await env.check_registers([INVALID_FLAGS])
+    await env.check_registers([INVALID_FLAGS, PARITY_ERRORS, IRQ_STATUS])
     assert restored == len(kinds), f"only {restored} of {len(kinds)} upset masks were re-issued while waiting"
 
 
@@ -453,7 +441,192 @@ async def test_slot_mask_upset_races(dut):
             env.send(source, [target, *traffic.body(source, 10), EOP])
 
     stats = await env.finish()
-    env.log.info("%d upsets around a grant, %d in idle slots, scoreboard %s", raced, upsets, stats)
+
+    # An idle slot may fail its check until its input loads it again, so only the
+    # interrupt cause is held against the count here.
+    counted = await env.read(PARITY_ERRORS, check=False)
+    env.model.note_parity(counted)
+    env.log.info("%d upsets around a grant, %d in idle slots, PARITY_ERRORS %d, scoreboard %s",
+                 raced, upsets, counted, stats)
     assert stats["exact"] == env.board.stats["expected"], stats
     assert raced >= 10 and upsets >= 30, (raced, upsets)
+    await env.check_registers([INVALID_FLAGS, IRQ_STATUS])
+
+
+def count_causes(env, rng):
+    """Set the invalid-address and command-dropped causes."""
+    env.send(rng.choice(list(LINKS)), [rng.randint(17, 31), 0x11, EOP])
+    env.send(rng.choice(list(LINKS)), command([rng.randint(1, 16)], OP_READ, ID, end=EEP))
+
+
+@cocotb.test()
+async def test_irq_state_upset(dut):
+    """Upsets in the replicas of IRQ_STATUS and irq_o, with causes pending and not, change nothing but DISAGREE."""
+    env = Env(dut, seed=3107, watchdog=40_000)
+    await env.start()
+    rng = env.rng
+    registers = await tmr_registers(env)
+    state = register_at(registers, "u_fault_manager.u_irq") if registers else None
+
+    flips = Counter()
+    steady = 0
+    for trial in range(12):
+        pending = trial % 2 == 1
+        await env.write(IRQ_STATUS, IRQ_ALL)
+        if pending:
+            count_causes(env, rng)
+            await env.drain(quiet=16)
+        enable = rng.choice([IRQ_ALL, IRQ_ALL & ~IRQ_DISAGREE, IRQ_DISAGREE, 0, rng.getrandbits(7)])
+        await env.write(IRQ_ENABLE, enable)
+        await check_counters(env)
+        await env.check_irq()
+
+        if state is not None:
+            for bit in range(state.width):
+                if not pending:
+                    await env.write(IRQ_STATUS, IRQ_ALL)
+                    await env.check_irq()
+                replica = rng.randrange(3)
+                await FallingEdge(dut.clk)
+                before = int(dut.irq.value)
+                state.flip(replica, bit)
+                env.model.note_disagree(replica)
+                flips[replica] += 1
+
+                # irq_o may only rise, and only for the disagreement that the upset itself raises
+                seen = []
+                for _ in range(6):
+                    await FallingEdge(dut.clk)
+                    seen.append(int(dut.irq.value))
+                if enable & IRQ_DISAGREE and not before:
+                    assert seen == sorted(seen), f"trial {trial}, bit {bit}: irq_o went {before} then {seen}"
+                else:
+                    assert set(seen) == {before}, (f"trial {trial}, bit {bit} of replica {replica}: irq_o went "
+                                                   f"{before} then {seen} with IRQ_ENABLE {enable:#04x}")
+                    steady += 1
+                await check_counters(env)
+                await env.check_irq()
+        else:
+            await env.cycles(50)
+            await check_counters(env)
+            await env.check_irq()
+        env.log.info("trial %d: causes %s, IRQ_ENABLE %#04x, IRQ_STATUS %#04x", trial,
+                     "pending" if pending else "clear", enable, env.model.reg_read(IRQ_STATUS)[0])
+
+    stats = await env.finish()
+    counts = await check_counters(env)
+    await env.check_registers([INVALID_FLAGS, CMD_DROPPED])
+    env.log.info("flips per replica %s, DISAGREE_0..2 read %s, irq_o held steady after %d flips, scoreboard %s",
+                 dict(sorted(flips.items())), counts[:3], steady, stats)
+    if state is not None:
+        assert counts[:3] == [flips[replica] for replica in range(3)], (counts, flips)
+        assert steady > 20, steady
+    else:
+        assert counts[:3] == [0, 0, 0], counts
+
+
+# A failed RTL assertion stops a Verilator run, so the two tests that upset every
+# parity register come last.
+
+@cocotb.test()
+async def test_random_upsets(dut):
+    """Single upsets in TMR replicas and parity-protected registers under path, logical, command and APB traffic."""
+    env = Env(dut, seed=3101, watchdog=40_000)
+    await env.start()
+    rng = env.rng
+    registers = await tmr_registers(env)
+    parity = await parity_registers(env)
+    await env.write(IRQ_ENABLE, IRQ_DISAGREE | IRQ_PARITY)
+    headers = await random_groups(env, 10)
+    traffic = Traffic(env, headers, commands=0.03)
+    random_backpressure(env)
+    reader = TableReader(env, headers)
+    reader.start()
+
+    # UPSETS UNDER TRAFFIC
+    flips = Counter()
+    parity_flips = 0
+    hits = Counter()
+    kinds = Counter()
+    cleared = False
+    for number in range(1, FLIPS + 1):
+        traffic.top_up(LINKS)
+        await env.cycles(rng.randint(*FLIP_GAP))
+        if registers:
+            kind, register, replica, bit = pick_flip(registers, parity, rng)
+            await FallingEdge(dut.clk)
+            if kind == "replica":
+                register.flip(replica, bit)
+                env.model.note_disagree(replica)
+                flips[replica] += 1
+            else:
+                register.flip(bit)
+                env.model.note_parity()
+                parity_flips += 1
+                kinds["parity bit" if bit == register.width else "value bit"] += 1
+            hits[register.name.split(".")[-1]] += 1
+
+        if number % CHECK_EVERY == 0:
+            await reader.stop()
+            await check_counters(env)
+            await env.check_irq()
+            if number == FLIPS // 2:
+                # counting and the interrupt must start again after a clear
+                for addr in (*DISAGREE, PARITY_ERRORS):
+                    await env.write(addr, 0)
+                await env.write(IRQ_STATUS, IRQ_DISAGREE | IRQ_PARITY)
+                await env.check_irq()
+                cleared = True
+                flips.clear()
+                parity_flips = 0
+            random_backpressure(env)
+            reader.start()
+
+    await reader.stop()
+    stats = await env.finish()
+    counts = await check_counters(env)
+    env.log.info("flips since the clear: per replica %s, parity registers %d; DISAGREE_0..2 read %s, "
+                 "PARITY_ERRORS %d, %d table reads", dict(sorted(flips.items())), parity_flips, counts[:3],
+                 counts[4], reader.reads)
+    env.log.info("flips per register name %s, parity-register flips by kind %s", dict(sorted(hits.items())),
+                 dict(kinds))
+    assert stats["exact"] == env.board.stats["expected"], stats
+    assert stats["exact"] > 400 and reader.reads > 100, (stats, reader.reads)
+    if registers:
+        assert cleared and sum(hits.values()) == FLIPS and min(flips[replica] for replica in range(3)) > 0, \
+            (flips, hits)
+        assert kinds["parity bit"] > 0 and kinds["value bit"] > 0, kinds
+        assert counts[:3] == [flips[replica] for replica in range(3)], (counts, flips)
+        assert counts[4] == parity_flips, (counts, parity_flips)
+    else:
+        assert counts[:3] == [0, 0, 0] and counts[4] == 0, counts
     await env.check_registers([INVALID_FLAGS])
+
+
+@cocotb.test()
+async def test_parity_sweep(dut):
+    """Each parity-protected register, its lowest and highest value bits and its parity bit flipped in turn, each counted once."""
+    env = Env(dut, seed=3108, watchdog=40_000)
+    await env.start()
+    parity = await parity_registers(env)
+    await env.write(IRQ_ENABLE, IRQ_PARITY)
+
+    missed = []
+    for register in parity:
+        for bit in sorted({0, register.width - 1, register.width}):
+            await FallingEdge(dut.clk)
+            register.flip(bit)
+            env.model.note_parity()
+            await env.cycles(2)
+            seen = await env.read(PARITY_ERRORS, check=False)
+            want = env.model.reg_read(PARITY_ERRORS)[0]
+            if seen != want:
+                missed.append(f"{register.name} {'parity' if bit == register.width else f'bit {bit}'} "
+                              f"counted {seen - want + 1}")
+                env.model.set_counter("PARITY_ERRORS", seen)
+    await check_counters(env)
+    await env.check_irq()
+    stats = await env.finish()
+    env.log.info("%d parity registers swept, miscounted: %s", len(parity), missed or "none")
+    assert not missed, f"{len(missed)} flips miscounted in PARITY_ERRORS: {missed}"
+    assert not stats.get("observed"), stats
