@@ -62,7 +62,8 @@ markers with bits 7:1 clear and ignores bits 7:1 of received end markers.
 
 A transfer happens at a rising edge where valid and ready are both high. Valid may rise
 without waiting for ready, and a character once offered stays until it is taken, unless the
-link goes down. ``rx_ready_o`` and ``tx_valid_o`` are register outputs.
+link goes down. ``rx_ready_o`` and ``tx_valid_o`` are decoded from registers only, so no
+input pin reaches them in the same cycle.
 
 Packets and headers
 -------------------
@@ -153,9 +154,11 @@ delivering, so the next character it offers is a header.
 * Input side: if the loss falls inside a received packet (after its header, before its end
   marker), the router ends that packet with EEP. What arrived is forwarded, followed by EEP. A
   packet cut right after a deleted header therefore leaves as a lone EEP.
-* Output side: the output discards what it holds, including the tail of a finished packet. A
-  packet being sent is cut on the wire without an end marker, and the rest of it is dropped
-  inside the router. A port is never granted while its link is down. The allocator chooses a
+* Output side: the output discards what it holds, including the tail of a finished packet.
+  ``tx_valid_o`` is low from the cycle after ``link_err_i`` pulses or ``link_up_i`` falls. In
+  the cycle of the loss itself the head character is still offered, and the codec may take or
+  ignore it. A packet being sent is cut on the wire without an end marker, and the rest of it
+  is dropped inside the router. A port is never granted while its link is down. The allocator chooses a
   request and its port by the link state of the previous cycle and checks the current state
   when it grants, so a port whose link returns can be chosen from the next cycle, and a choice
   whose port has just gone down grants nothing in that cycle. The next packet granted after the
