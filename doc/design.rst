@@ -45,6 +45,7 @@ Configuration port       wwk_config_port         register file, APB4 slave, comm
 Time-code distributor    wwk_timecode            sequence check and fan-out
 Fault manager            wwk_fault_manager       counters, sticky flags, interrupt
 TMR register             wwk_tmr_reg             three replicas, vote, write-back, flags
+Parity register          wwk_parity_reg          value and one parity bit, check
 Top                      wwk_router              wiring
 =======================  ======================  ==========================================
 
@@ -78,32 +79,50 @@ Input port
 
 The receive side writes accepted characters into the 4-entry buffer and decodes each header as
 it arrives. Path headers are not stored. A logical header is stored as the first character of
-its packet and is dropped at the head if its entry has the delete bit. ``rx_ready_o`` is a
-register. The receive side holds one decoded header at a time, and after an end marker it
-lowers ready until the held header is granted or disposed of.
+its packet and is dropped at the head if its entry has the delete bit. The receive side holds one
+decoded header at a time, and after an end marker it lowers ready until the held header is
+granted or disposed of.
+
+The buffer shifts toward entry 0, which drives the crossbar, so no read pointer is needed. One
+register holds the fill level and the entry flags: its highest set bit marks the level and the
+bits below it are the flags of the stored entries, so four entries take five bits. All zeros is
+the reset value. It reads as empty and not ready, and it is left at the first edge after reset,
+so ``rx_ready_o`` is low while ``rst_ni`` is low. ``rx_ready_o`` is decoded from the voted
+receive state, fill level and held header, so no input pin reaches it.
 
 The forward side owns at most one output. It presents the allocator request for the next packet
 (``arm``) only after the previous end marker has been popped or discarded, because an input that
 owned two outputs at once could send a tail to the wrong port (DR-1). The slot itself is loaded
 as soon as the header is decoded or looked up, so the mask is stored only in the allocator.
 
+The input keeps no copy of the output it owns. The allocator's owner codes are the only record.
+The crossbar decodes them into a select matrix and gives each input two bits, ``owned_i`` (it
+owns an output) and ``room_i`` (that output has room). The owner code is written at the same
+edge as the grant that the input sees, so the room is valid in the grant cycle. The input itself
+holds only a drop flag for a packet that it pops through its end marker without writing.
+
 Allocator
 ---------
 
-Each input has one slot (valid, priority, mask with one parity bit). Intake appends at most one
-slot per cycle to the age-ordered list. The select stage computes eligibility per input, muxes
-it to list positions and runs a tree find-first for the oldest eligible high-priority entry,
-else the oldest eligible low-priority entry. It registers the chosen input index and its
-candidate vector. The grant stage picks the first candidate port that is still free and up,
-cyclically from the port after the last grant, and removes the entry.
+Each input has one slot (valid, listed, priority, and a mask with one parity bit). Intake appends
+at most one slot per cycle to the age-ordered list. The select stage computes eligibility per
+input, muxes it to list positions and runs a tree find-first for the oldest eligible
+high-priority entry, else the oldest eligible low-priority entry. It registers the chosen input
+index and its candidate vector. The grant stage picks the first candidate port that is still
+free and up, cyclically from the port after the last grant, and removes the entry.
 
 The select stage sees the list as the grant stage leaves it. The entry being granted and entries
 withdrawn in the same cycle are excluded, and the port being granted is masked out of the free
 vector (DR-5, DR-9). A grant wins over any removal of the same slot in that cycle.
 
-Ownership of each output (free, owned, closing) is held here and read by the crossbar. An owned
-output is released when its owner's end marker is written, and a closing output when its EEP is
-written.
+The grant, invalid and retry responses are held for one cycle in the spare codes of the emptied
+slot's listed and priority bits, written at the same edge as the ownership. A withdrawal is
+therefore seen by the input no earlier than a grant of the same slot would be, and the grant
+wins (R-2, R-6).
+
+Ownership of each output is one 5-bit code: the owner's index (0 to 16), free or closing. An
+owned output is released when its owner's end marker is written, and a closing output when its
+EEP is written. A closing output has no owner index, so the crossbar never selects it (R-7).
 
 Output port
 -----------
@@ -111,59 +130,90 @@ Output port
 The output writes EEP after what it holds when its owner abandons the packet (closing), and it
 is released once the EEP is written. On link loss it always flushes its buffer. If it is owned
 at that moment, it drops the owner's characters until the end marker or the abandon (DR-3).
+``tx_valid_o`` comes from the fill count alone, so no link pin reaches it. In the cycle of the
+loss the head character is still offered, and the flush clears it at the next edge.
 
 TMR
 ---
 
-Every control register sits in a ``wwk_tmr_reg``. All three replicas load the same next value,
-computed from the voted value, so a single upset is repaired at the next edge. The wrapper marks
-the replicas to be kept, because synthesis would merge registers with identical inputs.
+All three replicas of a ``wwk_tmr_reg`` load the same next value, computed once from the voted
+value, so a single upset is repaired at the next edge. The wrapper marks the replicas to be
+kept, because synthesis would merge registers with identical inputs. It also keeps the per-bit
+differences of the replicas, so that each maps to one XOR cell rather than a larger gate group.
 
-Three kinds of state are not triplicated:
+Not every register needs three replicas. The state is protected as follows:
 
-* Allocator slot masks carry one parity bit. A slot whose parity fails is withdrawn and its
-  input issues the request again, so no packet is lost.
-* Fairness pointers (lookup round-robin, intake round-robin, grant rotation) and the scrub
-  pointer and timer. An upset there only changes which eligible party goes first. Each pointer
-  is clamped to a legal value before use, so an upset can never leave it out of range.
-* Character data bits of the buffers, status counters and sticky flags, which are data.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
 
-The flag bit of every buffer entry is control, not data. A flipped end-marker flag would
-misalign every later packet of the input with its header, so these flags are triplicated.
+   * - State
+     - Protection
+     - Reason
+   * - Decisions held over many cycles (states, fill and flags, held header, slots, wait list, ownership, candidates, configuration, staged table request, interrupt state)
+     - TMR
+     - an upset would lose, split or misroute a packet, or change ownership
+   * - Registers rewritten every cycle from other state (select valid and input, sampled link state)
+     - one parity bit, the cycle is skipped
+     - the decision is made again next cycle, so nothing is lost
+   * - Counters and indices whose restart is harmless (timeout tick counts, prescaler, clear index, table age, scrub write-back index)
+     - one parity bit, restart from zero
+     - a restart can only delay an event (a timeout, a tick, the clear, a waiting access) or cancel a write-back
+   * - Slot masks
+     - one parity bit, withdraw and re-request
+     - the input issues the request again
+   * - Fairness pointers, scrub pointer and timer
+     - none
+     - an upset only changes which party goes first
+   * - Character data, counters, sticky flags, the staged table word
+     - none
+     - data, not control
+
+The staged table word is held already encoded with the table's check bits, so an upset there is
+corrected by the table's own code when the word is read. A failed parity check is reported to
+the fault manager in the cycle it is seen and counted in PARITY_ERRORS. In a skipped cycle the
+allocator grants nothing and selects nothing from the failed value, and the entry stays in the
+list. The candidate vector of the select stage stays in TMR, because a parity flop behind it
+would sit at the end of the slowest path of the block.
 
 Protected bits
 ~~~~~~~~~~~~~~
 
-The table gives the protected bits of each unit, all instances together, and the cells that
-TMR adds, as measured by ``make synth`` (per-unit runs that keep each unit as its own module).
+Measured by ``make synth``, from the runs that keep each unit as its own module (all instances
+together). The ratio is the unit's cells in the TMR build over its cells in the build without
+TMR.
 
-=====================  ==============  =======================================================
-Unit                   Protected bits  Contents
-=====================  ==============  =======================================================
-Input port (x17)       612             36 each: receive, request and forward states, ready,
-                                       buffer pointers, the four entry flags, held header,
-                                       delete flag, target, timeout count
-Allocator              359             slot valid, listed and priority, wait list, select
-                                       registers, ownership and owners, aging count, sampled
-                                       link state, response registers
-Output port (x17)      84              buffer count, the two entry flags, drop mode
-Configuration port     90              control registers, prescaler, table request, command
-                                       parser state, reply valid
-Routing table          38              clear index, configuration age, access and answer
-                                       stages, scrub write-back
-Time-code distributor  8               last code
-Total                  1,191
-=====================  ==============  =======================================================
+=====================  ====  ======  =====  ==================================================
+Unit                   TMR   Parity  Ratio  Contents
+=====================  ====  ======  =====  ==================================================
+Input port (x17)       340   68      1.34   20 TMR bits each: receive state 2, fill and flags 5,
+                                            request state 3, held header 8, delete 1, drop 1.
+                                            Parity: tick count 4 each
+Allocator              257   23      1.23   slots 51, wait list 102, owner codes 85,
+                                            candidates 17, aging 2. Parity: select valid and
+                                            input 6, link sample 17
+Output port (x17)      84    0       1.37   count and drop mode, entry flags
+Configuration port     84    16      1.32   port enable, prescale, timeout limit, scrub
+                                            period, interrupt enable, staged table request,
+                                            PREADY, command parser. Parity: prescaler count
+Routing table          18    21      1.19   access and answer stages, clear done, write-back
+                                            pending. Parity: clear index, table age,
+                                            write-back index
+Time-code distributor  6     0       1.05   last count
+Fault manager          8     0       1.54   interrupt status and ``irq_o``
+Total                  797   128
+=====================  ====  ======  =====  ==================================================
 
-Each protected bit costs about six cells (two extra flops, the vote and a share of the flag
-logic). The disagreement flags are formed once per register rather than once per bit to save
-area. Under a single upset they still name the odd replica. When two replicas are upset in
-different bits of one register in the same cycle, replica b is blamed.
+The whole TMR build is 1.27 times the plain build (24,676 against 19,443 cells) against a
+limit of 1.20, so the budget is still missed (see the known issues in the README). The
+fault manager's ratio is high because its disagreement counters are constant without TMR and
+are removed there. Reaching 1.20 would take about 1,350 fewer cells, roughly 200 fewer TMR bits.
+The largest holder left is the held header (8 bits in each input), which must stay exact until
+the grant because a retry issues the request again from it.
 
-The TMR build is 1.37 times the plain build against a limit of 1.20, so the budget is missed
-(see the known issues in the README). Meeting it would take the protected bits down to about
-650, for example by holding the owner of each output only in the input ports and deriving the
-crossbar select from them.
+The disagreement flags are formed once per register rather than once per bit. Under a single
+upset they still name the odd replica. When two replicas are upset in different bits of one
+register in the same cycle, replica b is blamed.
 
 Link state in the allocator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

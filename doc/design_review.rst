@@ -3,7 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the requirements and the
 plan. They worked concrete cases through it and reported faults they could show. A second
-reading of the plan added the cases R-1 to R-5. Each row gives the failing case, its severity,
+reading of the plan added the cases R-1 to R-5. The later change that cut the TMR cost (parity
+on registers rewritten every cycle, one copy of output ownership) and registered the APB response
+was reviewed the same way before it landed, which added R-6 to R-10. Each row gives the failing case, its severity,
 the fix and the test or run that covers it. Test names are cocotb test functions under
 ``dv/tests`` unless another bench is named.
 
@@ -134,3 +136,49 @@ the fix and the test or run that covers it. Test names are cocotb test functions
      - The table's pointers are treated as 0 when out of range. The allocator's rotation
        pointers are held as port masks, for which every value is legal.
      - routing table bench ``test_pointer_upsets``
+   * - R-6
+     - High
+     - Input 3 is selected for port 5 in cycle t and a port disable (or a slot-mask upset) empties
+       its mask at the end of t. The grant of t+1 reaches the input in t+2, but a withdrawal
+       decoded combinationally from the slot would reach it in t+1, so the input dropped the
+       packet while port 5 became owned by it.
+     - Grant, invalid and retry stay registered. They are held for one cycle in the spare codes
+       of the emptied slot, written at the same edge as the ownership, and the grant wins.
+     - allocator bench ``test_disable_invalid``, ``test_slot_mask_upset_races``,
+       ``test_parity_upsets``
+   * - R-7
+     - High
+     - Input 3 times out on output 5 while codec 5 holds ready low, and is granted output 7 for
+       its next packet. If the crossbar decoded a closing output as still selected by its last
+       owner, input 3 would write both outputs.
+     - Ownership is one code per output, and a closing output carries no owner index, so the
+       crossbar selects nothing for it.
+     - ``test_dr2_timeout_with_queued_packet``, top-level assertions that an input owns at most
+       one output and keeps it until its end marker or abandon
+   * - R-8
+     - Medium
+     - Reset falls between the setup and access cycles of an APB transfer from a master that is
+       not reset with the router. With a transfer started only in a setup cycle, PREADY never
+       rises and the master waits for ever.
+     - An access cycle that finds no answer pending offers its transfer again, so it completes
+       one cycle later. This adds no path from ``apb_req_i`` to ``apb_rsp_o``.
+     - ``test_reset_mid_apb_table`` (reset while a table access waits). A register transfer cut
+       by reset is not tested on its own.
+   * - R-9
+     - Medium
+     - A command table write waits in the single staged slot behind lookups, and an APB
+       table read is set up two cycles later. Either the APB request overwrote the staged write
+       or it was lost and PREADY never rose.
+     - An APB table request waits while a command's table request is staged, and the other way
+       round. The interface states the order.
+     - ``test_apb_and_command_race`` (the APB setup swept from 7 cycles before to 13 after the
+       command's end, on registers and table entries)
+   * - R-10
+     - Medium
+     - An ``rx_ready_o`` decoded from the voted state is high in the reset state (receive idle,
+       buffer empty), so every input would take a character during reset.
+     - The buffer's fill register resets to all zeros, which reads as not ready, and leaves it
+       at the first edge after reset.
+     - the testbench's reset check in every test (control outputs low while ``rst_ni`` is
+       low), ``test_command_after_reset`` (headers offered during reset are taken after it),
+       gate-level ``test_gl_reset`` from X
