@@ -182,6 +182,11 @@ set:
 
 A timeout of one input never affects another input's packets.
 
+An input that discards a packet (an invalid or disabled destination, a timeout before the
+grant, or an uncorrectable lookup) takes its characters until its end marker, however long the
+codec takes to send them. It holds no output meanwhile, and no timeout applies to it. Its next
+packet starts after that end marker, or after a link loss.
+
 Reset
 -----
 
