@@ -32,7 +32,7 @@ module wwk_alloc_formal #(
 `ifdef ALLOC_ABSTRACT
     ,
     // FREE RESPONSES
-    input  logic [N*(W+3)-1:0] rsp_any,
+    input  logic [N*3-1:0] rsp_any,
     input  logic [  N-1:0] owned_any,
     input  logic [  N-1:0] closing_any,
     input  logic [N*W-1:0] owner_any,
@@ -60,13 +60,30 @@ module wwk_alloc_formal #(
   // selections because a port is chosen on its link state of the cycle before.
   localparam int unsigned Settle = N + 1;  // wait cycles by which a request has joined the list
   localparam int unsigned AheadHigh = N - 1;
-  localparam int unsigned Ahead = AheadHigh + Cfg.AgingLimit + 2;
-  localparam int unsigned GrantBoundHigh = Settle + (HoldLimit + 1) + AheadHigh * (HoldLimit + 2) + 2;
-  localparam int unsigned GrantBound = Settle + (HoldLimit + 1) + Ahead * (HoldLimit + 2) + 2;
+  localparam int unsigned YoungerLimit = Cfg.AgingLimit + 2;
+  localparam int unsigned Ahead = AheadHigh + YoungerLimit;
+  localparam int unsigned FirstGap = Settle + (HoldLimit + 1) + 2;
+  localparam int unsigned NextGap = HoldLimit + 2;
+  localparam int unsigned GrantBoundHigh = FirstGap + AheadHigh * NextGap;
+  localparam int unsigned GrantBound = FirstGap + Ahead * NextGap;
   localparam int unsigned FallCost = 2;
   localparam int unsigned WaitW = $clog2(GrantBound + FallCost * FallLimit + 2);
   localparam int unsigned HoldW = $clog2(HoldLimit + 1);
   localparam int unsigned FallW = $clog2(FallLimit + 2);
+  localparam int unsigned CountW = $clog2(Ahead + 2);
+  localparam int unsigned LoadToGrant = 4;  // intake, select stage, grant stage, response
+
+  // The proofs that do not bound the wait only compare it with Settle, so there it stops at
+  // Settle to keep their state small.
+`ifdef FORMAL
+`ifndef ALLOC_FAIR
+  localparam logic [WaitW-1:0] WaitCap = WaitW'(Settle);
+`else
+  localparam logic [WaitW-1:0] WaitCap = '1;
+`endif
+`else
+  localparam logic [WaitW-1:0] WaitCap = '1;
+`endif
 
   typedef struct packed {
     logic         load;
@@ -77,17 +94,17 @@ module wwk_alloc_formal #(
   } req_t;
 
   typedef struct packed {
-    logic         grant;
-    logic [W-1:0] port;
-    logic         invalid;
-    logic         retry;
+    logic grant;
+    logic invalid;
+    logic retry;
   } rsp_t;
 
   req_t [N-1:0] req;
   rsp_t [N-1:0] rsp;
   logic [N-1:0][W-1:0] owner;
   logic [N-1:0][N-1:0] mask;
-  logic [N-1:0][W-1:0] port;
+  logic [N-1:0][W-1:0] port;  // output each input owns
+  logic parity_err;
 
   for (genvar i = 0; i < N; i++) begin : gen_flat
     assign mask[i] = mask_i[i*N+:N];
@@ -99,8 +116,7 @@ module wwk_alloc_formal #(
             withdraw: withdraw_i[i]
         };
     assign grant_o[i] = rsp[i].grant;
-    assign port[i] = rsp[i].port;
-    assign grant_port_o[i*W+:W] = rsp[i].port;
+    assign grant_port_o[i*W+:W] = port[i];
     assign invalid_o[i] = rsp[i].invalid;
     assign retry_o[i] = rsp[i].retry;
     assign out_owner_o[i*W+:W] = owner[i];
@@ -114,6 +130,7 @@ module wwk_alloc_formal #(
   assign out_closing_o = closing_any;
   assign owner = owner_any;
   assign tmr_err_o = tmr_err_any;
+  assign parity_err = 1'b0;
 `else
   wwk_allocator #(
       .Cfg(Cfg),
@@ -131,8 +148,33 @@ module wwk_alloc_formal #(
       .out_owned_o(out_owned_o),
       .out_closing_o(out_closing_o),
       .out_owner_o(owner),
-      .tmr_err_o(tmr_err_o)
+      .tmr_err_o(tmr_err_o),
+      .parity_err_o(parity_err)
   );
+`endif
+
+  // DESIGN STATE
+  // The only internal signals read here: the slots with their masks, wait list membership, the
+  // current priority of each slot with promotion included, and the aging count. The intake,
+  // order and aging lemmas need them, and nothing else does.
+  logic [N-1:0] slot_valid;
+  logic [N-1:0][N-1:0] slot_mask;
+  logic [N-1:0] listed;
+  logic [N-1:0] high_now;
+  logic [3:0] aging_count;
+
+`ifdef ALLOC_ABSTRACT
+  assign slot_valid = '0;
+  assign slot_mask = '0;
+  assign listed = '0;
+  assign high_now = '0;
+  assign aging_count = '0;
+`else
+  assign slot_valid = u_allocator.slot_valid_q;
+  assign slot_mask = u_allocator.slot_mask_q;
+  assign listed = u_allocator.slot_listed;
+  assign high_now = u_allocator.slot_high_q & slot_valid;
+  assign aging_count = 4'(u_allocator.aging_count_q);
 `endif
 
   // INTERFACE SHADOW
@@ -150,6 +192,7 @@ module wwk_alloc_formal #(
   logic [N-1:0] arm_q;
   logic [N-1:0] prio_q;  // priority of each slot as loaded
   logic [N-1:0] withdraw_q;
+  logic [N-1:0][2:0] age_q;  // cycles since the load up to LoadToGrant, 0 once answered
 
   logic [N-1:0] answered;
   logic [N-1:0] granted_port;
@@ -161,14 +204,24 @@ module wwk_alloc_formal #(
   logic [N-1:0][N-1:0] owned_by;
   logic [N-1:0] port_fall;
 
+  // A grant shows in the same cycle as ownership of one output by the granted input, so that
+  // output is the port granted.
   always_comb begin
     answered = grant_o | invalid_o | retry_o;
+    port = '0;
+    owned_by = '0;
     granted_port = '0;
     grantee = '0;
-    for (int i = 0; i < N; i++) begin
-      if (grant_o[i]) begin
-        granted_port[port[i]] = 1'b1;
-        grantee[port[i]] = W'(i);
+    for (int p = 0; p < N; p++) begin
+      for (int i = 0; i < N; i++) begin
+        if (out_owned_o[p] && owner[p] == W'(i)) begin
+          owned_by[i][p] = 1'b1;
+          port[i] = W'(p);
+          if (grant_o[i]) begin
+            granted_port[p] = 1'b1;
+            grantee[p] = W'(i);
+          end
+        end
       end
     end
     busy_now = busy_q | granted_port;
@@ -177,14 +230,12 @@ module wwk_alloc_formal #(
     end
     owns = '0;
     owns_after = '0;
-    owned_by = '0;
     for (int p = 0; p < N; p++) begin
       for (int i = 0; i < N; i++) begin
         if (busy_q[p] && !closing_q[p] && holder_q[p] == W'(i)) begin
           owns[i] = 1'b1;
           if (!out_release_i[p] && !out_close_i[p]) owns_after[i] = 1'b1;
         end
-        if (out_owned_o[p] && owner[p] == W'(i)) owned_by[i][p] = 1'b1;
       end
     end
     port_fall = up_q & ~link_up_i;
@@ -204,6 +255,7 @@ module wwk_alloc_formal #(
       arm_q <= '0;
       prio_q <= '0;
       withdraw_q <= '0;
+      age_q <= '0;
     end else begin
       slot_at_grant_q <= slot_q;
       slot_q <= (slot_q & ~withdraw_i & ~answered) | load_i;
@@ -211,6 +263,11 @@ module wwk_alloc_formal #(
         if (load_i[i]) begin
           mask_q[i] <= mask[i];
           prio_q[i] <= high_prio_i[i];
+          age_q[i] <= 3'd1;
+        end else if (answered[i]) begin
+          age_q[i] <= '0;
+        end else if (age_q[i] != '0 && age_q[i] < 3'(LoadToGrant)) begin
+          age_q[i] <= age_q[i] + 1'b1;
         end
       end
       for (int p = 0; p < N; p++) begin
@@ -229,113 +286,6 @@ module wwk_alloc_formal #(
       enable_q <= port_enable_i;
       arm_q <= arm_i;
       withdraw_q <= withdraw_i;
-    end
-  end
-
-  // WAIT OF EACH REQUEST
-  // A wait starts in the first cycle a loaded slot is armed and ends with its response or
-  // withdrawal. live_q keeps the ports of its mask that stayed up and enabled all along. The
-  // proof tracks one input, a free constant, to keep the state small; the simulator tracks all.
-`ifdef FORMAL
-  localparam int unsigned Tracked = 1;
-  logic [W-1:0] watch_q;
-  always_ff @(posedge clk_i) watch_q <= watch_q;
-`else
-  localparam int unsigned Tracked = N;
-`endif
-
-  logic [Tracked-1:0][W-1:0] tracked;
-  logic [Tracked-1:0] waiting;
-  logic [Tracked-1:0] ended;  // answered or withdrawn in this cycle
-  logic [Tracked-1:0][WaitW-1:0] wait_q;
-  logic [Tracked-1:0][N-1:0] live_q;
-  logic [Tracked-1:0][N-1:0] live_now;
-  logic [Tracked-1:0][FallW-1:0] falls_q;
-  logic [Tracked-1:0][FallW-1:0] falls_now;
-  logic [Tracked-1:0][WaitW-1:0] limit;  // bound of the wait, link falls included
-  logic hold_ok;  // every output released within HoldLimit cycles
-  logic [Tracked-1:0] fair;
-
-  always_comb begin
-    hold_ok = 1'b1;
-    for (int p = 0; p < N; p++) begin
-      if (busy_now[p] && hold_q[p] >= HoldW'(HoldLimit - 1) && !out_release_i[p]) hold_ok = 1'b0;
-    end
-    for (int k = 0; k < Tracked; k++) begin
-`ifdef FORMAL
-      tracked[k] = watch_q;
-`else
-      tracked[k] = W'(k);
-`endif
-      waiting[k] = slot_q[tracked[k]] && arm_i[tracked[k]];
-      ended[k] = answered[tracked[k]] || withdraw_i[tracked[k]];
-      live_now[k] = ((wait_q[k] == '0) ? mask_q[tracked[k]] : live_q[k]) & port_enable_i & link_up_i;
-      falls_now[k] = falls_q[k];
-      for (int p = 0; p < N; p++) falls_now[k] = falls_now[k] + FallW'(port_fall[p]);
-      fair[k] = hold_ok && (live_now[k] != '0) && (falls_now[k] <= FallW'(FallLimit));
-      limit[k] = WaitW'(prio_q[tracked[k]] ? GrantBoundHigh : GrantBound)
-          + WaitW'(FallCost) * WaitW'(falls_now[k]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wait_q <= '0;
-      live_q <= '0;
-      falls_q <= '0;
-    end else begin
-      for (int k = 0; k < Tracked; k++) begin
-        if (waiting[k] && !ended[k]) begin
-          if (wait_q[k] != '1) wait_q[k] <= wait_q[k] + 1'b1;
-          live_q[k] <= live_now[k];
-          falls_q[k] <= (falls_now[k] > FallW'(FallLimit)) ? FallW'(FallLimit + 1) : falls_now[k];
-        end else begin
-          wait_q[k] <= '0;
-          live_q[k] <= '0;
-          falls_q[k] <= '0;
-        end
-      end
-    end
-  end
-
-  // ORDER SEEN BY EACH REQUEST
-  // Once a request has waited Settle cycles, a grant to another input, selected while a live
-  // port of the request was free, is a pass. The inputs holding a request by then are the older
-  // ones. A withdrawn request stays older for one more cycle because its grant can still follow.
-  logic [Tracked-1:0][N-1:0] open_q;  // live and free ports, one cycle back
-  logic [Tracked-1:0] settled_q;
-  logic [Tracked-1:0] eligible_q;  // a live port was free at the selection two cycles back
-  logic [Tracked-1:0][N-1:0] older_q;
-  logic [Tracked-1:0][N-1:0] others;  // grants to other inputs
-  logic [Tracked-1:0] passed;
-  logic [Tracked-1:0] passed_by_younger;
-  logic [Tracked-1:0] younger_allowed;  // high-priority request passing a low one
-
-  always_comb begin
-    for (int k = 0; k < Tracked; k++) begin
-      others[k] = grant_o & ~(N'(1) << tracked[k]);
-      passed[k] = eligible_q[k] && waiting[k] && others[k] != '0;
-      passed_by_younger[k] = passed[k] && (others[k] & older_q[k]) == '0;
-      younger_allowed[k] = (others[k] & prio_q) != '0 && !prio_q[tracked[k]];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      open_q <= '0;
-      settled_q <= '0;
-      eligible_q <= '0;
-      older_q <= '0;
-    end else begin
-      for (int k = 0; k < Tracked; k++) begin
-        open_q[k] <= live_now[k] & ~busy_now;
-        settled_q[k] <= waiting[k] && !ended[k] && wait_q[k] >= WaitW'(Settle);
-        eligible_q[k] <= settled_q[k] && (open_q[k] & ~granted_port) != '0 && waiting[k] && !ended[k];
-        if (!waiting[k] || ended[k]) older_q[k] <= '0;
-        else if (wait_q[k] < WaitW'(Settle - 1))
-          older_q[k] <= (older_q[k] | slot_q | load_i) & ~(N'(1) << tracked[k]);
-        else older_q[k] <= older_q[k] & ~answered & ~withdraw_q;
-      end
     end
   end
 
@@ -360,6 +310,120 @@ module wwk_alloc_formal #(
     end
   end
 
+  // WAIT OF EACH REQUEST
+  // A wait starts in the first cycle a loaded slot is armed and ends with its response or
+  // withdrawal. live_q keeps the ports of its mask that stayed up and enabled all along. The
+  // proof tracks one input, a free constant, to keep the state small; the simulator tracks all.
+`ifdef FORMAL
+  localparam int unsigned Tracked = 1;
+  logic [W-1:0] watch_q;
+  always_ff @(posedge clk_i) watch_q <= watch_q;
+`else
+  localparam int unsigned Tracked = N;
+`endif
+
+  logic [Tracked-1:0][W-1:0] tracked;
+  logic [Tracked-1:0] waiting;
+  logic [Tracked-1:0] ended;  // answered or withdrawn in this cycle
+  logic [Tracked-1:0] running;  // a cycle of the wait that does not end it
+  logic [Tracked-1:0][WaitW-1:0] wait_q;
+  logic [Tracked-1:0][N-1:0] live_q;
+  logic [Tracked-1:0][N-1:0] live_now;
+  logic [Tracked-1:0][FallW-1:0] falls_q;
+  logic [Tracked-1:0][FallW-1:0] falls_now;
+  logic [Tracked-1:0][WaitW-1:0] limit;  // bound of the wait, link falls included
+  logic hold_ok;  // every output released within HoldLimit cycles
+  logic [Tracked-1:0] fair;
+
+  always_comb begin
+    hold_ok = 1'b1;
+    for (int p = 0; p < N; p++) begin
+      if (busy_now[p] && hold_q[p] >= HoldW'(HoldLimit - 1) && !out_release_i[p]) hold_ok = 1'b0;
+    end
+    for (int k = 0; k < Tracked; k++) begin
+`ifdef FORMAL
+      tracked[k] = watch_q;
+`else
+      tracked[k] = W'(k);
+`endif
+      waiting[k] = slot_q[tracked[k]] && arm_i[tracked[k]];
+      ended[k] = answered[tracked[k]] || withdraw_i[tracked[k]];
+      running[k] = waiting[k] && !ended[k];
+      live_now[k] = ((wait_q[k] == '0) ? mask_q[tracked[k]] : live_q[k]) & port_enable_i & link_up_i;
+      falls_now[k] = falls_q[k];
+      for (int p = 0; p < N; p++) falls_now[k] = falls_now[k] + FallW'(port_fall[p]);
+      fair[k] = hold_ok && (live_now[k] != '0) && (falls_now[k] <= FallW'(FallLimit));
+      limit[k] = WaitW'(prio_q[tracked[k]] ? GrantBoundHigh : GrantBound)
+          + WaitW'(FallCost) * WaitW'(falls_now[k]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+      live_q <= '0;
+      falls_q <= '0;
+    end else begin
+      for (int k = 0; k < Tracked; k++) begin
+        if (running[k]) begin
+          if (wait_q[k] != WaitCap) wait_q[k] <= wait_q[k] + 1'b1;
+          live_q[k] <= live_now[k];
+          falls_q[k] <= (falls_now[k] > FallW'(FallLimit)) ? FallW'(FallLimit + 1) : falls_now[k];
+        end else begin
+          wait_q[k] <= '0;
+          live_q[k] <= '0;
+          falls_q[k] <= '0;
+        end
+      end
+    end
+  end
+
+  // ORDER SEEN BY EACH REQUEST
+  // Once a request has waited Settle cycles, a grant to another input, selected while a live
+  // port of the request was free, is a pass. The inputs holding a request by then are the older
+  // ones. A withdrawn request stays older for one more cycle because its grant can still follow.
+  logic [Tracked-1:0][N-1:0] open_q;  // live and free ports, one cycle back
+  logic [Tracked-1:0] settled_q;
+  logic [Tracked-1:0] eligible_q;  // a live port was free at the selection two cycles back
+  logic [Tracked-1:0][N-1:0] older_q;
+  logic [Tracked-1:0][N-1:0] others;  // grants to other inputs
+  logic [Tracked-1:0] passed;
+  logic [Tracked-1:0] passed_by_younger;
+  logic [Tracked-1:0] younger_allowed;  // high-priority request passing a low one
+  logic [Tracked-1:0] high_d1_q, high_d2_q;  // priority inside the allocator, promotion included
+
+  always_comb begin
+    for (int k = 0; k < Tracked; k++) begin
+      others[k] = grant_o & ~(N'(1) << tracked[k]);
+      passed[k] = eligible_q[k] && waiting[k] && others[k] != '0;
+      passed_by_younger[k] = passed[k] && (others[k] & older_q[k]) == '0;
+      younger_allowed[k] = (others[k] & prio_q) != '0 && !prio_q[tracked[k]];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+      settled_q <= '0;
+      eligible_q <= '0;
+      older_q <= '0;
+      high_d1_q <= '0;
+      high_d2_q <= '0;
+    end else begin
+      for (int k = 0; k < Tracked; k++) begin
+        open_q[k] <= live_now[k] & ~busy_now;
+        settled_q[k] <= running[k] && wait_q[k] >= WaitW'(Settle);
+        eligible_q[k] <= settled_q[k] && (open_q[k] & ~granted_port) != '0 && running[k];
+        if (!running[k]) older_q[k] <= '0;
+        else if (wait_q[k] < WaitW'(Settle - 1))
+          older_q[k] <= (older_q[k] | slot_q | load_i) & ~(N'(1) << tracked[k]);
+        else older_q[k] <= older_q[k] & ~answered & ~withdraw_q;
+        high_d1_q[k] <= high_now[tracked[k]];
+        high_d2_q[k] <= high_d1_q[k];
+      end
+    end
+  end
+
   // AGING SEEN BY EACH REQUEST
   // Grants to requests loaded with high priority, counted from Settle on, and the passes by
   // younger requests.
@@ -374,7 +438,7 @@ module wwk_alloc_formal #(
       younger_q <= '0;
     end else begin
       for (int k = 0; k < Tracked; k++) begin
-        if (!waiting[k] || ended[k]) begin
+        if (!running[k]) begin
           high_seen_q[k] <= '0;
           high_seen_d1_q[k] <= '0;
           high_seen_d2_q[k] <= '0;
@@ -385,6 +449,60 @@ module wwk_alloc_formal #(
           high_seen_d1_q[k] <= high_seen_q[k];
           high_seen_d2_q[k] <= high_seen_d1_q[k];
           if (passed_by_younger[k] && younger_q[k] != '1) younger_q[k] <= younger_q[k] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // GAPS OF EACH WAIT
+  // A wait is cut into gaps at every pass, and at every grant to an older request once the
+  // older set is fixed. The grant bound is the first gap, one more gap per cut and the cycles
+  // excused by link falls. A cycle is excused when a link fell in one of the two cycles before
+  // it, inside the wait.
+  logic [Tracked-1:0] cut;
+  logic [Tracked-1:0] excused;
+  logic [Tracked-1:0][WaitW-1:0] since_q;  // cycles since the last cut, or since the start
+  logic [Tracked-1:0][CountW-1:0] cuts_q;
+  logic [Tracked-1:0][WaitW-1:0] excused_gap_q, excused_gap_now;
+  logic [Tracked-1:0][WaitW-1:0] excused_all_q, excused_all_now;
+  logic [Tracked-1:0] gap_ok;
+  logic [Tracked-1:0] deadline_ok;
+
+  always_comb begin
+    for (int k = 0; k < Tracked; k++) begin
+      cut[k] = running[k] && (passed[k]
+          || (wait_q[k] >= WaitW'(Settle - 1) && (others[k] & older_q[k]) != '0));
+      excused[k] = (wait_q[k] >= WaitW'(1) && fall_d1_q != '0)
+          || (wait_q[k] >= WaitW'(2) && fall_d2_q != '0);
+      excused_gap_now[k] = excused_gap_q[k] + WaitW'(excused[k]);
+      excused_all_now[k] = excused_all_q[k] + WaitW'(excused[k]);
+      gap_ok[k] = wait_q[k] < WaitW'(FirstGap) + excused_all_now[k]
+          || since_q[k] < WaitW'(NextGap) + excused_gap_now[k];
+      // wait - since + NextGap + excused_gap <= FirstGap + cuts * NextGap + excused_all
+      deadline_ok[k] = 32'(wait_q[k]) + 32'(NextGap) + 32'(excused_gap_now[k])
+          <= 32'(since_q[k]) + 32'(FirstGap) + 32'(cuts_q[k]) * 32'(NextGap)
+          + 32'(excused_all_now[k]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_q <= '0;
+      cuts_q <= '0;
+      excused_gap_q <= '0;
+      excused_all_q <= '0;
+    end else begin
+      for (int k = 0; k < Tracked; k++) begin
+        if (!running[k]) begin
+          since_q[k] <= '0;
+          cuts_q[k] <= '0;
+          excused_gap_q[k] <= '0;
+          excused_all_q[k] <= '0;
+        end else begin
+          since_q[k] <= cut[k] ? '0 : (since_q[k] != '1 ? since_q[k] + 1'b1 : since_q[k]);
+          if (cut[k] && cuts_q[k] != '1) cuts_q[k] <= cuts_q[k] + 1'b1;
+          excused_gap_q[k] <= cut[k] ? '0 : excused_gap_now[k];
+          if (excused_all_now[k] != '1) excused_all_q[k] <= excused_all_now[k];
         end
       end
     end
@@ -417,24 +535,21 @@ module wwk_alloc_formal #(
     end
   end
 
-  // Properties proved in their own task are assumed by the later ones, which keeps the state
-  // those proofs search small.
-`ifdef ALLOC_OWNED
-`define ALLOC_OWNERSHIP assume
-`else
+  // Each group of properties is asserted in its own task and assumed by the later ones, which
+  // keeps the state those proofs search small. A task sets the group's macro to assert or
+  // assume, and leaves out the groups it does not need.
+`ifndef ALLOC_OWNERSHIP
 `define ALLOC_OWNERSHIP assert
-`endif
-`ifdef ALLOC_PROVED
-`define ALLOC_LEMMA assume
-`else
-`define ALLOC_LEMMA assert
 `endif
 
   // OWNERSHIP
   always_comb begin
     if (rst_ni) begin
       one_grant : `ALLOC_OWNERSHIP ((grant_o & (grant_o - 1'b1)) == '0);
+      grant_shown : `ALLOC_OWNERSHIP (grant_o == '0 || granted_port != '0);
+      grant_selected_free : `ALLOC_OWNERSHIP ((granted_port & (busy_d2_q | granted_d1_q)) == '0);
       no_replica_error : `ALLOC_OWNERSHIP (tmr_err_o == '0);
+      no_parity_error : `ALLOC_OWNERSHIP (!parity_err);
     end
   end
 
@@ -454,7 +569,8 @@ module wwk_alloc_formal #(
       if (rst_ni) begin
         grant_free_input : `ALLOC_OWNERSHIP (!(grant_o[i] && owns[i]));
         one_output : `ALLOC_OWNERSHIP ((owned_by[i] & (owned_by[i] - 1'b1)) == '0);
-        grant_loaded : `ALLOC_OWNERSHIP (!grant_o[i] || slot_at_grant_q[i]);
+        grant_loaded : `ALLOC_OWNERSHIP (!grant_o[i]
+            || (slot_at_grant_q[i] && age_q[i] >= 3'(LoadToGrant)));
         grant_in_mask : `ALLOC_OWNERSHIP (!grant_o[i] || mask_q[i][port[i]]);
         grant_port_up : `ALLOC_OWNERSHIP (!grant_o[i] || up_q[port[i]]);
         invalid_when_emptied : `ALLOC_OWNERSHIP (!invalid_o[i] || (slot_at_grant_q[i] && (mask_q[i] & enable_q) == '0));
@@ -465,9 +581,14 @@ module wwk_alloc_formal #(
 
 `ifdef ALLOC_ORDER
   // ORDER
+  // A younger request passes only a request that was still low inside the allocator at the
+  // selection, which is what limits the passes through aging.
   always_comb begin
     if (rst_ni) begin
-      younger_passes_low : `ALLOC_LEMMA (!passed_by_younger[0] || younger_allowed[0]);
+      younger_passes_low : `ALLOC_ORDER (!passed_by_younger[0] || younger_allowed[0]);
+`ifndef ALLOC_ABSTRACT
+      younger_passes_unpromoted : `ALLOC_ORDER (!passed_by_younger[0] || !high_d2_q[0]);
+`endif
     end
   end
 `endif
@@ -476,32 +597,74 @@ module wwk_alloc_formal #(
   // PROGRESS
   always_comb begin
     if (rst_ni) begin
-      grant_selected_free : `ALLOC_LEMMA ((granted_port & (busy_d2_q | granted_d1_q)) == '0);
-      no_idle_selection : `ALLOC_LEMMA (!eligible_q[0] || grant_o != '0 || (fall_d1_q | fall_d2_q) != '0);
+      no_idle_selection : `ALLOC_PROGRESS (!eligible_q[0] || grant_o != '0 || (fall_d1_q | fall_d2_q) != '0);
+    end
+  end
+`endif
+
+`ifdef ALLOC_INTAKE
+  // INTAKE
+  always_comb begin
+    if (rst_ni) begin
+      listed_in_time : `ALLOC_INTAKE (!(running[0] && wait_q[0] >= WaitW'(N)) || listed[watch_q]);
+    end
+  end
+
+  for (genvar i = 0; i < N; i++) begin : gen_slot_check
+    always_comb begin
+      if (rst_ni) begin
+        mask_kept : `ALLOC_INTAKE (!slot_valid[i] || slot_mask[i] == mask_q[i]);
+      end
     end
   end
 `endif
 
 `ifdef ALLOC_AGING
   // AGING
+  // Every younger pass of a request that is still low was a high-priority grant that the aging
+  // count took while the request was listed, so the count runs at least as far as the passes.
+  // Once promoted, only selections already made can still pass it.
   always_comb begin
     if (rst_ni) begin
-      promoted_in_time : `ALLOC_LEMMA (!passed_by_younger[0] || high_seen_d2_q[0] < 4'(Cfg.AgingLimit));
-      younger_count : `ALLOC_LEMMA (younger_q[0] <= 4'(Cfg.AgingLimit + 2));
+`ifndef ALLOC_ABSTRACT
+      aging_tally : `ALLOC_AGING (!running[0] || high_now[watch_q]
+          || younger_q[0] + 4'(passed_by_younger[0]) <= aging_count);
+`endif
+      younger_count : `ALLOC_AGING (younger_q[0] <= 4'(YoungerLimit));
     end
   end
 `endif
 
-`ifdef ALLOC_FAIR
   // GRANT BOUND
+  // Owners release within HoldLimit cycles, the request keeps a port of its mask up and
+  // enabled, and at most FallLimit links fall during its wait.
+`ifdef ALLOC_FAIR
   always_comb begin
     if (rst_ni) begin
       assume (hold_ok);
       if (waiting[0]) assume (fair[0]);
-`ifdef ALLOC_HIGH
-      if (load_i[watch_q]) assume (high_prio_i[watch_q]);
+    end
+  end
 `endif
-      grant_bound : assert (!(waiting[0] && !ended[0] && wait_q[0] >= limit[0]));
+
+`ifdef ALLOC_GAP
+  always_comb begin
+    if (rst_ni) begin
+      gap_in_time : `ALLOC_GAP (!running[0] || gap_ok[0]);
+    end
+  end
+`endif
+
+`ifdef ALLOC_BOUND
+  always_comb begin
+    if (rst_ni) begin
+      cut_budget : `ALLOC_BOUND (!running[0]
+          || 32'(cuts_q[0]) + 32'($countones(older_q[0])) <= 32'(AheadHigh) + 32'(younger_q[0]));
+      high_not_passed : `ALLOC_BOUND (!running[0] || !prio_q[watch_q] || younger_q[0] == '0);
+      excused_by_falls : `ALLOC_BOUND (!running[0]
+          || 32'(excused_all_now[0]) <= 32'(FallCost) * 32'(falls_now[0]));
+      deadline : `ALLOC_BOUND (!running[0] || deadline_ok[0]);
+      grant_bound : `ALLOC_BOUND (!(running[0] && wait_q[0] >= limit[0]));
     end
   end
 `endif
@@ -516,6 +679,7 @@ module wwk_alloc_formal #(
       cover (out_owned_o == '1);
       cover (passed[0] && !passed_by_younger[0]);
       cover (passed_by_younger[0]);
+      cover (running[0] && !prio_q[watch_q] && high_now[watch_q]);
     end
   end
 
@@ -579,7 +743,8 @@ module wwk_alloc_formal #(
 
     grant_to_request_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        grant_o[i] |-> $past(slot_q[i]) && up_q[port[i]] && mask_q[i][port[i]])
+        grant_o[i] |-> $past(slot_q[i]) && age_q[i] >= 3'(LoadToGrant) && owned_by[i] != '0
+        && up_q[port[i]] && mask_q[i][port[i]])
     else begin
       sva_errors++;
       $error("grant without a request for that port");
@@ -608,11 +773,70 @@ module wwk_alloc_formal #(
       $error("request not granted within the bound");
     end
 
+    gap_in_time_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !fair_q) running[i] |-> gap_ok[i])
+    else begin
+      sva_errors++;
+      $error("no pass or grant within a gap");
+    end
+
+    cut_budget_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        running[i] |-> 32'(cuts_q[i]) + 32'($countones(older_q[i])) <= 32'(AheadHigh) + 32'(younger_q[i]))
+    else begin
+      sva_errors++;
+      $error("more cuts of a wait than older requests and younger passes");
+    end
+
+    high_not_passed_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) running[i] && prio_q[i] |-> younger_q[i] == '0)
+    else begin
+      sva_errors++;
+      $error("high-priority request passed by a younger one");
+    end
+
+    excused_by_falls_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !fair_q)
+        running[i] |-> 32'(excused_all_now[i]) <= 32'(FallCost) * 32'(falls_now[i]))
+    else begin
+      sva_errors++;
+      $error("more cycles excused than link falls allow");
+    end
+
+    deadline_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !fair_q) running[i] |-> deadline_ok[i])
+    else begin
+      sva_errors++;
+      $error("wait ran past the sum of its gaps");
+    end
+
     younger_passes_low_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) passed_by_younger[i] |-> younger_allowed[i])
     else begin
       sva_errors++;
       $error("younger request passed a waiting request of equal or higher priority");
+    end
+
+    younger_passes_unpromoted_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) passed_by_younger[i] |-> !high_d2_q[i])
+    else begin
+      sva_errors++;
+      $error("younger request passed a promoted request");
+    end
+
+    listed_in_time_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        running[i] && wait_q[i] >= WaitW'(N) |-> listed[i])
+    else begin
+      sva_errors++;
+      $error("request not in the wait list after its intake time");
+    end
+
+    mask_kept_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) slot_valid[i] |-> slot_mask[i] == mask_q[i])
+    else begin
+      sva_errors++;
+      $error("slot mask differs from the mask loaded");
     end
 
     no_idle_selection_a :
@@ -631,8 +855,16 @@ module wwk_alloc_formal #(
       $error("low request passed after the aging limit");
     end
 
+    aging_tally_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        running[i] && !high_now[i] |-> younger_q[i] + 4'(passed_by_younger[i]) <= aging_count)
+    else begin
+      sva_errors++;
+      $error("younger passes of a low request ran ahead of the aging count");
+    end
+
     younger_count_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) younger_q[i] <= 4'(Cfg.AgingLimit + 2))
+    assert property (@(posedge clk_i) disable iff (!rst_ni) younger_q[i] <= 4'(YoungerLimit))
     else begin
       sva_errors++;
       $error("low request passed by more younger requests than aging allows");
@@ -654,14 +886,6 @@ module wwk_alloc_formal #(
     else begin
       sva_errors++;
       $error("output granted that was held or granted at selection");
-    end
-
-    grant_sets_owner_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        granted_port[p] |-> out_owned_o[p] && owner[p] == grantee[p])
-    else begin
-      sva_errors++;
-      $error("grant not shown as ownership");
     end
 
     owner_only_by_grant_a :
@@ -717,6 +941,13 @@ module wwk_alloc_formal #(
   else begin
     sva_errors++;
     $error("replica disagreement without an upset");
+  end
+
+  no_parity_error_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !parity_err)
+  else begin
+    sva_errors++;
+    $error("parity failure without an upset");
   end
 `endif
 
