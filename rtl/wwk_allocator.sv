@@ -555,6 +555,31 @@ module wwk_allocator #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !select_ok || !link_ok || parity_fail != '0 |-> parity_err_o)
   else $error("parity failure not reported");
+
+  // Aging, the twin of the formal aging lemma: a request listed at low priority is promoted
+  // before it has seen AgingLimit counted grants.
+  logic [NumPorts-1:0][AgingW:0] aging_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aging_seen_q <= '0;
+    end else begin
+      for (int unsigned input_index = 0; input_index < NumPorts; input_index++) begin
+        if (!slot_listed[input_index] || slot_high_q[input_index]) begin
+          aging_seen_q[input_index] <= '0;
+        end else if (high_counted) begin
+          aging_seen_q[input_index] <= aging_seen_q[input_index] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar input_index = 0; input_index < NumPorts; input_index++) begin : gen_aging_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        slot_listed[input_index] && !slot_high_q[input_index]
+        |-> 32'(aging_seen_q[input_index]) < Cfg.AgingLimit)
+    else $error("input %0d still low after %0d counted grants", input_index, Cfg.AgingLimit);
+  end
 `endif
 
 endmodule

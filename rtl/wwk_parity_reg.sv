@@ -8,7 +8,7 @@ module wwk_parity_reg #(
     input  logic             rst_ni,
     input  logic [Width-1:0] d_i,
     output logic [Width-1:0] q_o,
-    output logic             ok_o    // parity holds, the consumer may act on q_o
+    output logic             ok_o     // parity holds, the consumer may act on q_o
 );
 
   logic [Width-1:0] value_q;
