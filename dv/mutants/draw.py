@@ -1,9 +1,11 @@
 #!/usr/bin/env python3
 import argparse
+import hashlib
 import re
 import subprocess
 import sys
 import tempfile
+from collections import Counter
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -11,6 +13,7 @@ TABLE = ROOT / "dv/mutants/mutants.tsv"
 FILE_LIST = ROOT / "rtl/wwk_router.f"
 SEED = "wewak-mutants"
 COLUMNS = ["id", "file", "line", "unit", "kind", "operator", "old", "new", "test", "status"]
+LEFT = ("line gone", "does not build")
 HEADER = ("# Deliberate test bugs. Each row is applied to a copy of rtl/ by run.py and never to "
           "the design itself.")
 
@@ -22,7 +25,8 @@ UNITS = [
     (r"wwk_(crossbar|output_port)", "crossbar", "test_path test_corners"),
     (r"wwk_config_\w+", "config", "test_registers test_commands"),
     (r"wwk_timecode", "timecode", "test_timecode"),
-    (r"wwk_(fault_manager|tmr_reg)", "fault", "test_upset test_registers test_timeout test_corners"),
+    (r"wwk_(fault_manager|tmr_reg|parity_reg)", "fault",
+     "test_upset test_registers test_timeout test_corners"),
 ]
 # The RAM wrapper holds the macro hookup, which is not simulated, and a model of the macro.
 EXCLUDED = {"wwk_router.sv", "wwk_sram_sp.sv"}
@@ -238,10 +242,23 @@ def candidates(path):
 
 
 # DRAWING
+# shuf reads its random source from the start, so a source that repeats the seed gives every
+# seed with a shared prefix the same order. The source is a hash chain of the seed instead.
+def random_source(seed, folder):
+    path = Path(folder) / "source"
+    block = hashlib.sha256(seed.encode()).digest()
+    with path.open("wb") as source:
+        for _ in range(4096):
+            source.write(block)
+            block = hashlib.sha256(block).digest()
+    return path
+
+
 def shuffled(items, seed):
     keys = "\n".join(str(index) for index in range(len(items)))
-    result = subprocess.run(["bash", "-c", f"shuf --random-source=<(yes '{seed}')"],
-                            input=keys + "\n", capture_output=True, text=True, check=True)
+    with tempfile.TemporaryDirectory() as folder:
+        result = subprocess.run(["shuf", f"--random-source={random_source(seed, folder)}"],
+                                input=keys + "\n", capture_output=True, text=True, check=True)
     return [items[int(index)] for index in result.stdout.split()]
 
 
@@ -260,15 +277,19 @@ def builds(candidate, new):
     return result.returncode == 0
 
 
-def pick_fault(candidate):
-    for name in shuffled(candidate["operators"], f"{SEED}:{candidate['file']}:{candidate['line']}"):
+def pick_fault(candidate, used):
+    # The operator used least so far in the table goes first, and the shuffle of the line breaks
+    # ties. Without this, assignments would mostly get stuck_at_0 or stuck_at_1, which apply to
+    # nearly every line.
+    order = shuffled(candidate["operators"], f"{SEED}:{candidate['file']}:{candidate['line']}")
+    for name in sorted(order, key=lambda name: used[name]):
         new = OPERATORS[name](candidate["code"]) + candidate["old"][len(candidate["code"]):]
         if builds(candidate, new):
             return name, new
     return None
 
 
-def draw(pool, count):
+def draw(pool, count, used):
     # Round robin over the units in their order of appearance, so that every unit gets a share.
     by_unit = {}
     for candidate in shuffled(pool, f"{SEED}:{pool[0]['kind']}" if pool else SEED):
@@ -278,8 +299,9 @@ def draw(pool, count):
         for unit in list(by_unit):
             while by_unit[unit] and len(drawn) < count:
                 candidate = by_unit[unit].pop(0)
-                fault = pick_fault(candidate)
+                fault = pick_fault(candidate, used)
                 if fault:
+                    used[fault[0]] += 1
                     drawn.append((candidate, *fault))
                     break
     return drawn
@@ -296,17 +318,29 @@ def read_table():
 
 
 def main():
+    units = [unit for _, unit, _ in UNITS]
     parser = argparse.ArgumentParser(description="Draw one-line RTL mutants into the table.")
     parser.add_argument("--control", type=int, default=15, help="control rows wanted in all")
     parser.add_argument("--datapath", type=int, default=15, help="datapath rows wanted in all")
+    parser.add_argument("--count", type=int,
+                        help="rows wanted in all for the chosen units, half of them control")
+    parser.add_argument("--units", nargs="+", choices=units, default=units,
+                        help="units to draw for, and whose rows are counted")
+    parser.add_argument("--dry-run", action="store_true",
+                        help="print the rows and the operator spread, leave the table alone")
     parser.add_argument("--list", action="store_true", help="print the candidate lines only")
     args = parser.parse_args()
+    if args.count is not None:
+        args.control = (args.count + 1) // 2
+        args.datapath = args.count // 2
 
     pool = []
     for path in sorted((ROOT / "rtl").glob("wwk_*.sv")):
         if path.name in EXCLUDED or path.name.endswith("_pkg.sv"):
             continue
         unit, tests = unit_of(path.name)
+        if unit not in args.units:
+            continue
         for candidate in candidates(path):
             pool.append({**candidate, "unit": unit, "test": tests})
     if args.list:
@@ -316,22 +350,34 @@ def main():
         print(f"{len(pool)} candidate lines")
         return 0
 
-    # Later draws only add rows, and never take a line the table already holds.
+    # Later draws only add rows, and never take a line the table already holds. Rows marked as
+    # gone or not building are not counted, so a refresh draws their replacements.
     rows = read_table()
     taken = {(row["file"], row["old"]) for row in rows}
+    counted = [row for row in rows if row["unit"] in args.units and row["status"] not in LEFT]
+    used = Counter(row["operator"] for row in rows)
     next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     added = []
     for kind, wanted in (("control", args.control), ("datapath", args.datapath)):
-        missing = wanted - sum(row["kind"] == kind for row in rows)
+        missing = wanted - sum(row["kind"] == kind for row in counted)
         pool_kind = [item for item in pool
                      if item["kind"] == kind and (item["file"], item["old"]) not in taken]
-        for candidate, operator, new in draw(pool_kind, max(missing, 0)):
+        for candidate, operator, new in draw(pool_kind, max(missing, 0), used):
             added.append({"id": f"M{next_id:02d}", "file": candidate["file"],
                           "line": str(candidate["line"]), "unit": candidate["unit"], "kind": kind,
                           "operator": operator, "old": candidate["old"], "new": new,
                           "test": candidate["test"], "status": "drawn"})
             next_id += 1
 
+    for row in added:
+        print(f"{row['id']}  {row['kind']:8} {row['unit']:9} {row['file']}:{row['line']}  "
+              f"{row['operator']}")
+    if args.dry_run:
+        spread = Counter(row["operator"] for row in added)
+        print(f"draw: {len(added)} rows would be added, by operator:")
+        for name in OPERATORS:
+            print(f"  {name:17} {spread[name]:4}")
+        return 0
     if not added:
         print("draw: the table already holds the rows asked for")
         return 0
@@ -340,9 +386,6 @@ def main():
             table.write(HEADER + "\n" + "\t".join(COLUMNS) + "\n")
         for row in added:
             table.write("\t".join(row[column] for column in COLUMNS) + "\n")
-    for row in added:
-        print(f"{row['id']}  {row['kind']:8} {row['unit']:9} {row['file']}:{row['line']}  "
-              f"{row['operator']}")
     print(f"draw: {len(added)} rows added to {TABLE.relative_to(ROOT)}")
     return 0
 
