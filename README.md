@@ -4,6 +4,10 @@ Wewak-RTR is a 16-port SpaceWire-style wormhole packet router with an internal c
 port, written in SystemVerilog for a radiation-tolerant onboard network chip. It targets one
 400 MHz clock in ASAP7. It is our own design in the SpaceWire style and claims no compliance.
 
+This is release 1.0. Every feature of the requirements is in, `make pnr` passes layout
+sign-off, and the known issues below hold no data corruption and no hang. One target is still
+missed: TMR adds 27 % to the cell count against a limit of 20 %.
+
 ```
  codec rx 1..16 --> input port x17 --lookup--> routing table (RAM wrapper)
  command replies -->    |   <--------result-------'
@@ -27,7 +31,9 @@ port, written in SystemVerilog for a radiation-tolerant onboard network chip. It
   logical addressing (32 to 254) through a 224-entry table with port mask, delete and priority bits.
 - Group adaptive routing: a logical packet takes any free, up port of its mask. Requests wait in an
   age-ordered list at two priority levels, with aging so low-priority requests are always served.
-- Triple-modular-redundant control state with per-replica disagreement counters.
+- Upset protection of all control state: triple-modular redundancy with per-replica
+  disagreement counters, and one parity bit on registers that are rewritten every cycle or can
+  safely restart, with a parity error counter.
 - One register file behind APB4 and command packets (CRC-8 checked, replies routed as packets).
 - Time-code distribution to every other up port.
 - Spill on link loss, invalid destinations and timeouts.
@@ -40,7 +46,7 @@ port, written in SystemVerilog for a radiation-tolerant onboard network chip. It
 | dv/ | Python reference model, cocotb testbench, unit benches |
 | formal/ | SymbiYosys proofs |
 | doc/ | interface specification, design notes, design review, verification plan |
-| syn/ | constraints |
+| syn/ | constraints, synthesis report, layout configuration (`syn/pnr`) |
 | sw/ | register header for software |
 | tools/ | commands of the team's tools, see `tools/README.rst` |
 
@@ -63,9 +69,15 @@ This is what CI runs (`.ci/run`, which first installs the Python packages of
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the RTL |
 
 `make synth` synthesizes the default build and the build without TMR against the ASAP7 slow
-corner and writes `build/syn/report.txt`. A missed cell budget is printed as MISSED there and
-stands in the known issues below. The commands of the team's tools
-are kept in `tools/`, and `tools/README.rst` says which tool runs each step.
+corner and writes `build/syn/report.txt`. A missed budget fails the report unless it is listed
+in `syn/known_misses.txt`, and every listed miss stands in the known issues below.
+
+`make pnr` runs outside CI, in about 8 minutes on 4 cores. It synthesizes the default build,
+lays it out whole with the stock OpenROAD-flow-scripts flow at both corners, checks the flow's
+reports (every net routed, no DRC violation, no negative setup or hold slack), proves the routed
+netlist equal to the RTL, and runs `test_path` and a reset-from-X test on the synthesized
+netlist. See `syn/pnr/README.rst`. The commands of the team's tools are kept in `tools/`, and
+`tools/README.rst` says which tool runs each step.
 
 ## Measured results
 
@@ -76,39 +88,44 @@ are kept in `tools/`, and `tools/README.rst` says which tool runs each step.
 | Permutation of 16 long packets | 1 character per port per cycle | 1.0000 on every port | `make test` (test_perf) |
 | Four inputs on a four-port group | every port busy at least 95 % | 97.4 % to 97.8 % | `make test` (test_perf) |
 | Time-code fan-out | within 4 cycles | 2 cycles | `make test` (test_timecode_latency) |
-| Standard cells, default build, macro excluded | under 35,000 | 27,803 | `make test` (synthesis) |
-| TMR build over the plain build | at most 1.20 | 1.37 (plain 20,305) | `make test` (synthesis) |
-| Setup slack at 2.5 ns, slow corner, before layout | not negative | +60.8 ps (plain build +108.2 ps) | `make test` (synthesis) |
-| Flops per protected bit | 3 | 3.000 over 1,191 bits | `make test` (synthesis) |
-| RTL line and branch coverage | 90 % | 97.2 % lines, 96.1 % branches, 17 of 17 cover points | `make coverage` |
-| Mutants caught | 30, at most 2 waived | 30 of 30, none waived | `make mutants` |
-| Allocator proofs at four ports | no output with two owners, grant within a stated bound | ownership, order and progress proved unbounded; grant within 22 cycles for high-priority requests (owners releasing within 2 cycles); low-priority bound undecided | `make formal` |
+| Standard cells, default build, macro excluded | under 35,000 | 24,676 | `make test` (synthesis) |
+| TMR build over the plain build | at most 1.20 | 1.27 (plain 19,443), missed | `make test` (synthesis) |
+| Setup slack at 2.5 ns, slow corner, before layout | not negative | +69.1 ps (plain build +57.6 ps) | `make test` (synthesis) |
+| Flops per TMR bit | 3 | 3.000 over 797 bits, and 128 parity bits | `make test` (synthesis) |
+| Paths from an input pin to an output pin | none | none | `make test` (synthesis) |
+| RTL line and branch coverage | 90 % | 96.9 % lines, 95.1 % branches, 19 of 19 cover points | `make coverage` |
+| Mutants caught | 30, at most 2 waived | 30 of 30, none waived (6 rows whose lines are gone were replaced by a new draw) | `make mutants` |
+| Allocator proofs at four ports | no output with two owners, grant within a stated bound | ownership, order, progress and aging proved unbounded; grant within 22 cycles for high-priority and 46 for low-priority requests, plus 2 per link fall, proved unbounded from those properties (owners releasing within 2 cycles, at most 3 link falls, a port of the mask up and enabled throughout); the longest task takes 59 to 75 s of its 290 s limit | `make formal` |
+| Worst setup slack after layout, slow (WC) and fast (BC) corner | not negative | +480.3 ps, +1,095.5 ps | `make pnr` |
+| Worst hold slack after layout, WC and BC | not negative | +64.5 ps, +16.7 ps | `make pnr` |
+| Router DRC violations, unrouted nets | 0 | 0, 0 of 30,059 | `make pnr` |
+| Cells after layout, fill excluded | | 30,838 (1,225 taps), 4,453 um2, core 8,900 um2 at 50 % | `make pnr` |
+| Routed netlist against the RTL | equivalent | equivalent | `make pnr` |
+| Synthesized netlist: `test_path`, and control outputs known after reset from X | pass | pass | `make pnr` |
 
-The slack is the synthesis tool's figure with an ideal clock and estimated wires. Layout has
-not been run, so no routed timing exists yet.
+The synthesis slack is the synthesis tool's figure with an ideal clock and estimated wires.
+The layout figures were measured on the RTL of this release, see `syn/pnr/README.rst`.
 
 ## Known issues
 
-- TMR adds 37 % to the cell count against the 20 % limit (`make synth`: 27,803 against 20,305
-  cells). Two attempts were made: the wrapper now builds the next-state logic once (from 2.52
-  times to 1.48 times), and the disagreement flags are formed per register (to 1.37 times). The
-  remaining gap needs about 540 fewer protected bits, see the design notes.
-- The formal grant bound is proved only for high-priority requests, and on an abstraction of
-  the allocator that is limited by the properties proved on the RTL. The low-priority bound
-  (46 cycles, through aging) did not decide within the time limit, so its tasks (`aging`,
-  `bound_low`) run only by hand and `make formal` leaves them out. Simulation checks the
-  low-priority bound (`test_low_priority_bound`, allocator bench `test_grant_bound_fair`).
-- `make pnr` (layout, routed timing at both corners, equivalence of the routed netlist, the
-  gate-level test and the X-start reset check) is not built yet.
-- The synthesis estimate of layout timing leaves only a few picoseconds on the APB path from
-  `apb_req_i` to `apb_rsp_o`, which is combinational because register accesses answer without
-  a wait state.
-- The TMR build protects the table-request index and entry of the configuration port only
-  through the protected valid bit, so an upset of those data bits while a table write waits
-  writes the wrong word.
-- The interrupt status and `irq_o` registers are plain flops, so an upset can set or clear a
-  pending cause. The counters and sticky flags still hold the evidence.
-- An input that is discarding a packet whose codec stops sending without a link loss waits for
-  the end marker indefinitely. It holds no output meanwhile, and its own later packets wait.
-- The mutant draw picked `stuck_at_1` for 18 of the 30 rows, because the operator seed starts
-  with a prefix shared by every line. The table was kept as drawn.
+- TMR adds 27 % to the cell count against the 20 % limit (`make synth`: 24,676 against 19,443
+  cells). Four attempts were made in all. The wrapper builds the next-state logic once and
+  forms its flags per register (2.52 to 1.37 times). The protected state was redesigned, with
+  parity on registers that are rewritten every cycle or can safely restart and one copy of
+  output ownership (to 1.30 times). The per-bit differences of the replicas are kept so that
+  they map to XOR cells (to 1.27 times). About 1,350 more cells, roughly 200 TMR bits, would
+  have to go. See the TMR cost section of `syn/README.rst`.
+- The synthesis report's cost checks of the TMR wrapper are missed: 11 of the 797 votes are built
+  from gates shared with the flags instead of one majority cell, and the flag logic of 11 of the
+  73 TMR registers takes more than two XOR a bit and its OR tree (`syn/known_misses.txt`).
+- The formal grant bound is proved on an abstraction of the allocator that is limited by the
+  properties proved on the RTL, with owners releasing an output within 2 cycles (the unit bench
+  uses up to 4). With 4 cycles the `gap` task passed once but took 191 s, so it stays out of
+  `make formal`. Simulation checks the bound with longer holds (`test_low_priority_bound`,
+  allocator bench `test_grant_bound_fair`).
+- The first mutant draw picked `stuck_at_1` for 18 of its 30 rows, because the operator seed
+  started with a prefix shared by every line. Those rows were kept as drawn. Later draws spread
+  over the operators (`dv/mutants/README.rst`).
+- The layout constraints set no driving cell on the inputs, no load on the outputs and no clock
+  uncertainty, and `rst_ni` is a false path, so reset recovery and removal are not checked in
+  the block (`syn/pnr/README.rst`).
