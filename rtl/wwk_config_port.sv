@@ -29,6 +29,7 @@ module wwk_config_port #(
     input  logic                   [wwk_pkg::TimecodeW-1:0] last_timecode_i,
     input  wwk_pkg::fault_status_t                          fault_status_i,
     output wwk_pkg::fault_ctrl_t                            fault_ctrl_o,
+    output logic                                            parity_err_o,
     output logic                                            cmd_dropped_o,
     output logic                   [                   2:0] tmr_err_o
 );
@@ -99,6 +100,7 @@ module wwk_config_port #(
       .last_timecode_i(last_timecode_i),
       .fault_status_i (fault_status_i),
       .fault_ctrl_o   (fault_ctrl_o),
+      .parity_err_o   (parity_err_o),
       .tmr_err_o      (regs_tmr_err)
   );
 

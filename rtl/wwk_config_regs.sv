@@ -26,6 +26,7 @@ module wwk_config_regs
     input  logic          [TimecodeW-1:0] last_timecode_i,
     input  fault_status_t                 fault_status_i,
     output fault_ctrl_t                   fault_ctrl_o,
+    output logic                          parity_err_o,
     output logic          [          2:0] tmr_err_o
 );
 
@@ -374,10 +375,11 @@ module wwk_config_regs
           scrub_period: scrub_period_q
       };
 
+  assign parity_err_o = !prescale_count_ok;
+
   always_comb begin
     fault_ctrl_o = '0;
     fault_ctrl_o.irq_enable = irq_enable_q;
-    fault_ctrl_o.parity_err = !prescale_count_ok || table_rsp_i.parity_err;
     if (clear_write) begin
       fault_ctrl_o.disagree_clear[0] = is_word(selected_word, RegDisagree0);
       fault_ctrl_o.disagree_clear[1] = is_word(selected_word, RegDisagree1);

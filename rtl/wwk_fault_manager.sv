@@ -48,7 +48,7 @@ module wwk_fault_manager #(
   // unit through the event struct. Both in one cycle count once.
   logic parity_err;
 
-  assign parity_err = event_i.parity_err || ctrl_i.parity_err;
+  assign parity_err = event_i.parity_err;
 
   // INTERRUPT CAUSES
   logic [IrqW-1:0] irq_set;

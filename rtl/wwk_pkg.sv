@@ -102,7 +102,6 @@ package wwk_pkg;
     logic         valid;          // one-cycle pulse
     route_entry_t entry;
     logic         uncorrectable;
-    logic         parity_err;     // a table counter failed its parity check, in any cycle
   } table_rsp_t;
 
   // ALLOCATOR
@@ -192,7 +191,6 @@ package wwk_pkg;
     port_mask_t      invalid_clear;
     logic [IrqW-1:0] irq_clear;
     logic [IrqW-1:0] irq_enable;
-    logic            parity_err;  // the configuration port's own parity failure
   } fault_ctrl_t;
 
 endpackage

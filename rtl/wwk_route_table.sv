@@ -23,6 +23,7 @@ module wwk_route_table #(
     output logic                                    ecc_corrected_o,
     output logic                                    ecc_uncorrectable_o,
     output logic        [ wwk_pkg::TableIndexW-1:0] ecc_index_o,
+    output logic                                    parity_err_o,
     output logic        [                      2:0] tmr_err_o
 );
 
@@ -463,8 +464,9 @@ module wwk_route_table #(
     cfg_rsp_o.valid            = answer_q.cfg;
     cfg_rsp_o.entry            = result_q.entry;
     cfg_rsp_o.uncorrectable    = result_q.double_error && !cfg_req_i.write;
-    cfg_rsp_o.parity_err       = !clear_index_ok || !config_age_ok || !writeback_index_ok;
   end
+
+  assign parity_err_o = !clear_index_ok || !config_age_ok || !writeback_index_ok;
 
   // ECC EVENTS
   // Lookups and the scrubber count errors, configuration reads do not.

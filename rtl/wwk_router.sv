@@ -76,6 +76,8 @@ module wwk_router
   logic        [NumPorts-1:0]            invalid_event;
   logic        [NumPorts-1:0]            input_parity_err;
   logic                                  alloc_parity_err;
+  logic                                  table_parity_err;
+  logic                                  config_parity_err;
   logic                                  ecc_corrected;
   logic                                  ecc_uncorrectable;
   logic        [TableIndexW-1:0]         ecc_index;
@@ -158,6 +160,7 @@ module wwk_router
       .ecc_corrected_o    (ecc_corrected),
       .ecc_uncorrectable_o(ecc_uncorrectable),
       .ecc_index_o        (ecc_index),
+      .parity_err_o       (table_parity_err),
       .tmr_err_o          (unit_tmr_err[0])
   );
 
@@ -249,6 +252,7 @@ module wwk_router
       .last_timecode_i(last_timecode),
       .fault_status_i (fault_status),
       .fault_ctrl_o   (fault_ctrl),
+      .parity_err_o   (config_parity_err),
       .cmd_dropped_o  (cmd_dropped),
       .tmr_err_o      (unit_tmr_err[2])
   );
@@ -301,7 +305,8 @@ module wwk_router
           timeout: timeout_event,
           invalid_addr: invalid_event,
           cmd_dropped: cmd_dropped,
-          parity_err: alloc_parity_err || (|input_parity_err)
+          parity_err: alloc_parity_err || table_parity_err || config_parity_err
+              || (|input_parity_err)
       };
 
   wwk_fault_manager #(

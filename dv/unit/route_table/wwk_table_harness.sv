@@ -63,7 +63,6 @@ module wwk_table_harness
   assign cfg_rsp_valid_o = cfg_rsp.valid;
   assign cfg_rsp_entry_o = cfg_rsp.entry;
   assign cfg_rsp_uncorrectable_o = cfg_rsp.uncorrectable;
-  assign parity_err_o = cfg_rsp.parity_err;
 
   wwk_route_table #(
       .Cfg(DefaultCfg),
@@ -84,6 +83,7 @@ module wwk_table_harness
       .ecc_corrected_o(ecc_corrected_o),
       .ecc_uncorrectable_o(ecc_uncorrectable_o),
       .ecc_index_o(ecc_index_o),
+      .parity_err_o(parity_err_o),
       .tmr_err_o(tmr_err_o)
   );
 
