@@ -72,7 +72,7 @@ This is what CI runs (`.ci/run`, which first installs the Python packages of
 corner and writes `build/syn/report.txt`. A missed budget fails the report unless it is listed
 in `syn/known_misses.txt`, and every listed miss stands in the known issues below.
 
-`make pnr` runs outside CI, in about 8 minutes on 4 cores. It synthesizes the default build,
+`make pnr` runs outside CI, in 8 to 12 minutes on 4 cores. It synthesizes the default build,
 lays it out whole with the stock OpenROAD-flow-scripts flow at both corners, checks the flow's
 reports (every net routed, no DRC violation, no negative setup or hold slack), proves the routed
 netlist equal to the RTL, and runs `test_path` and a reset-from-X test on the synthesized
