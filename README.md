@@ -95,7 +95,7 @@ netlist. See `syn/pnr/README.rst`. The commands of the team's tools are kept in 
 | Paths from an input pin to an output pin | none | none | `make test` (synthesis) |
 | RTL line and branch coverage | 90 % | 96.9 % lines, 95.1 % branches, 19 of 19 cover points | `make coverage` |
 | Mutants caught | 30, at most 2 waived | 30 of 30, none waived (6 rows whose lines are gone were replaced by a new draw) | `make mutants` |
-| Allocator proofs at four ports | no output with two owners, grant within a stated bound | ownership, order, progress and aging proved unbounded; grant within 22 cycles for high-priority and 46 for low-priority requests, plus 2 per link fall, proved unbounded from those properties (owners releasing within 2 cycles, at most 3 link falls, a port of the mask up and enabled throughout); the longest task takes 59 to 75 s of its 290 s limit | `make formal` |
+| Allocator proofs at four ports | no output with two owners, grant within a stated bound | ownership, order, progress and aging proved unbounded; grant within 22 cycles for high-priority and 46 for low-priority requests, plus 2 per link fall, proved unbounded from those properties (owners releasing within 2 cycles, at most 3 link falls, a port of the mask up and enabled throughout); the longest task took 59 to 120 s of its 290 s limit in our runs, depending on load | `make formal` |
 | Worst setup slack after layout, slow (WC) and fast (BC) corner | not negative | +480.3 ps, +1,095.5 ps | `make pnr` |
 | Worst hold slack after layout, WC and BC | not negative | +64.5 ps, +16.7 ps | `make pnr` |
 | Router DRC violations, unrouted nets | 0 | 0, 0 of 30,059 | `make pnr` |
