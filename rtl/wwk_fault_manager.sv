@@ -44,8 +44,6 @@ module wwk_fault_manager #(
   end
 
   // PARITY FAILURES
-  // The configuration port reports its own failures with its control outputs, and every other
-  // unit through the event struct. Both in one cycle count once.
   logic parity_err;
 
   assign parity_err = event_i.parity_err;

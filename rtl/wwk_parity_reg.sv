@@ -1,4 +1,4 @@
-// Register rewritten every cycle, held with one parity bit, or in plain flops without TMR.
+// Register checked by one parity bit, or plain flops without TMR.
 module wwk_parity_reg #(
     parameter int unsigned             Width      = 1,
     parameter bit                      TmrEnable  = 1'b1,
