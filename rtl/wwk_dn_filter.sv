@@ -3,6 +3,7 @@ module wwk_dn_filter
   import wwk_dn_pkg::*;
 #(
     parameter dn_cfg_t Cfg         = wwk_dn_pkg::DefaultCfg,
+    parameter type     tag_t       = wwk_dn_pkg::tag_t,
     parameter type     check_req_t = wwk_dn_pkg::check_req_t,
     parameter type     check_rsp_t = wwk_dn_pkg::check_rsp_t
 ) (
@@ -30,6 +31,9 @@ module wwk_dn_filter
   localparam int unsigned NetW = $clog2(NumNets);
   localparam bit Protect = Cfg.TmrEnable;  // parity of entries and of the staged tag
 
+  localparam int unsigned SourceW = $bits(check_req_i[0].tag.source);
+  localparam int unsigned SequenceW = $bits(check_req_i[0].tag.sequence_number);
+
   typedef logic [IndexW-1:0] index_t;
   typedef logic [Entries-1:0] entry_vec_t;
   typedef logic [NetW-1:0] net_t;
@@ -47,16 +51,16 @@ module wwk_dn_filter
 
   // ENTRIES
   // Plain flops with one parity bit each, kept equal to the XOR of valid, age and tag.
-  tag_t       [Entries-1:0]            tag_q;
-  tag_t       [Entries-1:0]            tag_d;
-  logic       [Entries-1:0][AddrW-1:0] source_q;
-  logic       [Entries-1:0][ SeqW-1:0] sequence_q;
-  entry_vec_t                          valid_q;
-  entry_vec_t                          valid_d;
-  entry_vec_t                          age_q;
-  entry_vec_t                          age_d;
-  entry_vec_t                          parity_q;
-  entry_vec_t                          parity_d;
+  tag_t       [Entries-1:0]                tag_q;
+  tag_t       [Entries-1:0]                tag_d;
+  logic       [Entries-1:0][  SourceW-1:0] source_q;
+  logic       [Entries-1:0][SequenceW-1:0] sequence_q;
+  entry_vec_t                              valid_q;
+  entry_vec_t                              valid_d;
+  entry_vec_t                              age_q;
+  entry_vec_t                              age_d;
+  entry_vec_t                              parity_q;
+  entry_vec_t                              parity_d;
 
   // The sources are reset to zero, which no legal tag carries, so an entry that was never written
   // cannot match even when an upset sets its valid bit. The sequence numbers need no reset.
