@@ -148,33 +148,31 @@ module wwk_dn_filter
       .disagree_o(pointer_err)
   );
 
-  assign tmr_err_o = verdict_err | pointer_err;
-
   // AGING COUNT
   // Counts down the ticks left in the period. The step is taken in the cycle after the tick that
-  // ends the period, from the count alone, so that no input reaches the compare masks. A count
-  // that fails its parity takes the step at once, because a restart would lengthen the lives of
-  // the entries.
+  // ends the period, from the count alone, so that no input reaches the compare masks. The count
+  // is voted because an early step would free aged entries before their twins arrive, and a
+  // restart would keep entries past the three periods that the sequence numbers allow.
   typedef logic [AgePeriodW-1:0] period_t;
 
-  period_t remaining_q;
-  period_t remaining_d;
-  logic    remaining_ok;
-  logic    step;
+  period_t       remaining_q;
+  period_t       remaining_d;
+  logic    [1:0] remaining_err;
+  logic          step;
 
-  wwk_parity_reg #(
+  wwk_tmr_reg #(
       .Width     (AgePeriodW),
       .TmrEnable (Cfg.TmrEnable),
       .ResetValue(period_t'(Cfg.AgeMax))
   ) u_remaining (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (remaining_d),
-      .q_o   (remaining_q),
-      .ok_o  (remaining_ok)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (remaining_d),
+      .q_o       (remaining_q),
+      .disagree_o(remaining_err)
   );
 
-  assign step = !remaining_ok || remaining_q == '0;
+  assign step = remaining_q == '0;
 
   always_comb begin
     remaining_d = remaining_q;
@@ -184,6 +182,8 @@ module wwk_dn_filter
       remaining_d = remaining_q - 1'b1;
     end
   end
+
+  assign tmr_err_o = verdict_err | pointer_err | remaining_err;
 
   // VERDICT STAGE
   // A twin frees every matching entry. A first copy whose matches all failed their parity
@@ -395,7 +395,6 @@ module wwk_dn_filter
   assign evicted_o = evict;
   assign expired_o = expired_q;
   assign parity_err_o = !last_net_ok
-                     || !remaining_ok
                      || !hit_ok
                      || (verdict_q.valid && bad_hit_q)
                      || (commit && !stage_tag_ok);
