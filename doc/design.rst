@@ -375,6 +375,15 @@ tenth of the filter's area. A hit is checked for parity through the tag's own pa
 a hit entry holds exactly the checked tag. When more than one entry matches, a good one wins,
 and every matching entry is freed.
 
+The count of ticks left in the aging period is held in TMR, because an early step would free
+aged entries before their twins arrive and a restart would keep entries past the three periods
+that the integrator's sequence rule allows. An upset of one replica therefore moves no step and
+is counted in DISAGREE.
+
+The hit vector is loaded in every cycle, and its check is reported in every cycle whether or not
+a verdict reads it. A flip of any of its bits, the parity bit included, fails the check from the
+upset until the next edge loads the vector again, so it is counted exactly once.
+
 Protection of the interface
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -389,17 +398,14 @@ The rule of the router applies. The classes of state are:
      - Reason under the rule
    * - Transmitter state, held-character flags, active copies, sequence number; link-out count,
        flags and service state; receiver state, ready, pointers, tag, prefetch control and
-       commit queue; filter verdict stage and insertion pointer; merge phase, network and
-       buffer; control registers, interrupt state, PREADY
+       commit queue; filter verdict stage, insertion pointer and aging count; merge phase,
+       network and buffer; control registers, interrupt state, PREADY
      - TMR
      - one upset would split, lose, misroute or duplicate a packet. A restarted sequence number
        would reuse tags that receivers still hold
    * - Copy timeout counts, quiet-time count, timeout prescaler, aging-tick count
      - one parity bit, restart from zero
      - a restart only delays an abandon, lengthens the quiet time or delays a timeout tick
-   * - Filter aging count
-     - one parity bit, step taken at once
-     - a restart would lengthen entry lifetimes past the quiet time
    * - Filter arbitration pointer
      - one parity bit, nobody granted for a cycle
      - the requests are held and granted in the next cycle
@@ -425,8 +431,8 @@ Transmitter            23    26      1.52   state 3, hold flags 2, active copies
                                             16. Parity: timeout counts, quiet count
 Link out (x2)          12    0       1.35   count 2, flags 2, service state 2 each
 Receiver (x2)          214   0       1.59   107 each, see above
-Twin filter            8     41      1.11   verdict stage 3, insertion pointer 5. Parity:
-                                            arbitration pointer, aging count, hit vector
+Twin filter            16    33      1.10   verdict stage 3, insertion pointer 5, aging
+                                            count 8. Parity: arbitration pointer, hit vector
 Host merge             7     0       1.39   phase 2, network 1, buffer count 2 and flags 2
 Registers              58    26      1.51   CTRL, NODE_ADDR, prescale, limit, AGE_PERIOD,
                                             interrupt enable and state, ``irq_o``, PREADY.
@@ -434,7 +440,7 @@ Registers              58    26      1.51   CTRL, NODE_ADDR, prescale, limit, AG
 =====================  ====  ======  =====  =================================================
 
 The parity column counts the value bits of ``wwk_parity_reg`` registers. The 33 parity bits of
-the filter entries and the staged tag are not in it. The whole interface is 1.33 times its
-plain build (11,359 against 8,528 cells), above the router's 1.20. The receivers and the
+the filter entries and the staged tag are not in it. The whole interface is 1.34 times its
+plain build (11,443 against 8,528 cells), above the router's 1.20. The receivers and the
 registers carry most of the cost: the receivers' 107 TMR bits each, and the disagreement
 counters, which are constant without TMR and are removed there.
