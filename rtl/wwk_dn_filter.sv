@@ -450,6 +450,9 @@ module wwk_dn_filter
   if (Cfg.AgeMax < 2 ** AgePeriodW - 1) begin : gen_period_check
     assert property (@(posedge clk_i) disable iff (!rst_ni) age_period_i <= period_t'(Cfg.AgeMax))
     else $error("age period above AgeMax");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) remaining_q <= period_t'(Cfg.AgeMax))
+    else $error("aging count above AgeMax");
   end
 
   // Pointer and writes
