@@ -33,6 +33,9 @@ def build_config():
     if defines is None:
         raise AssertionError("DV_DEFINES is not set, so the build under test is unknown; "
                              "run the tests through the make targets")
+    # the synthesized netlist is the default build
+    if "WWK_DN_NETLIST" in defines.split():
+        return DnConfig()
     return DnConfig(**{**TEST_CONFIG.__dict__, "tmr": "WWK_TMR_OFF" not in defines.split()})
 
 

@@ -191,9 +191,14 @@ module wwk_dn_tb
     end
   end
 
+`ifdef WWK_DN_NETLIST
+  // The synthesized netlist has no parameters and holds the default configuration.
+  wwk_dual_net u_dual_net (
+`else
   wwk_dual_net #(
       .Cfg(TestCfg)
   ) u_dual_net (
+`endif
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .host_tx_char_i (dut_host_char),
