@@ -122,3 +122,35 @@ pnr-gl: $(PNR_GL_DIR)/sources.f
 	done; wait
 	@$(PYTHON) dv/results.py --known dv/known_failures.txt $(addprefix $(PNR_GL_DIR)/,$(GL_TESTS)) \
 	  > $(PNR_GL_DIR)/results.txt; status=$$?; cat $(PNR_GL_DIR)/results.txt; exit $$status
+
+# GATE-LEVEL TESTS OF THE INTERFACE
+# The interface's netlist holds the default configuration, so the harness instantiates it
+# without parameters under WWK_DN_NETLIST, and the environment then models the default build.
+PNR_DN_DIR ?= build-pnr-dn
+GL_DN_DIR = $(PNR_DN_DIR)/gl
+GL_DN_RTL_DIR = $(PNR_DN_DIR)/rtl
+GL_DN_NETLIST = $(PNR_DN_DIR)/syn/netlist.v
+GL_DN_TESTS := test_dn_gl_receive test_dn_gl_reset
+GL_DN_DEFINES := WWK_DN_NETLIST
+
+.PHONY: pnr-gl-dn
+
+$(GL_DN_DIR)/sources.f: $(GL_DN_NETLIST) $(GL_DN_RTL_DIR)/files.f dv/gl/fakeram7_256x32.sv dv/dn/tb/wwk_dn_tb.sv
+	@mkdir -p $(@D)
+	@printf '%s\n' $(abspath $(GL_CELL_MODELS) $(GL_DN_NETLIST) dv/gl/fakeram7_256x32.sv \
+	  $(GL_DN_RTL_DIR)/wwk_pkg.sv $(GL_DN_RTL_DIR)/wwk_dn_pkg.sv dv/dn/tb/wwk_dn_tb.sv) > $@
+
+# Both tests run at once. The second PYTHONPATH replaces the one of dn_env, to add dv/gl.
+pnr-gl-dn: DN_DEFINES = $(GL_DN_DEFINES)
+pnr-gl-dn: $(GL_DN_DIR)/sources.f
+	@test -n "$(GL_CELL_MODELS)" && test -f $(GL_CELL_DIR)/empty.v || { echo "no cell models in $(GL_CELL_DIR)"; exit 1; }
+	@rm -f $(GL_DN_DIR)/results.txt
+	@for test in $(GL_DN_TESTS); do \
+	  rm -rf $(GL_DN_DIR)/$$test && mkdir -p $(GL_DN_DIR)/$$test && echo "gate level: $$test"; \
+	  (cd $(GL_DN_DIR)/$$test && start=$$(date +%s) && $(call dn_env,$$test) \
+	    PYTHONPATH=$(DN_ROOT)/dv/gl:$(DN_ROOT)/$(DN_DIR)/env:$(DN_ROOT)/$(DN_DIR)/model:$(DN_ROOT)/dv/env \
+	    $(call sim_cocotb,$(abspath $(GL_DN_DIR)/sources.f),$(DN_TOP),$(DN_SEED),$(GL_SIM_OPTS),$(GL_DN_DEFINES)) \
+	    > sim.log 2>&1; echo $$? > exit_status; echo "gate level: $$test took $$(( $$(date +%s) - $$start )) s") & \
+	done; wait
+	@$(PYTHON) dv/results.py --known $(DN_DIR)/known_failures.txt $(addprefix $(GL_DN_DIR)/,$(GL_DN_TESTS)) \
+	  > $(GL_DN_DIR)/results.txt; status=$$?; cat $(GL_DN_DIR)/results.txt; exit $$status
