@@ -50,6 +50,9 @@ $(DN_SOURCES): $(DN_FILE_LIST) $(DN_RTL) $(DN_DIR)/tb/wwk_dn_tb.sv
 	@sed -e 's/#.*//' -e 's|//.*||' $(DN_FILE_LIST) | awk 'NF { \
 		if ($$1 ~ /^[-+\/]/) print $$0; else print "$(DN_ROOT)/" $$1 }' > $@
 	@echo "$(DN_ROOT)/$(DN_DIR)/tb/wwk_dn_tb.sv" >> $@
+	@echo "$(DN_ROOT)/$(DN_DIR)/tb/wwk_dn_cover.sv" >> $@
+
+$(DN_SOURCES): $(DN_DIR)/tb/wwk_dn_cover.sv
 
 # SIMULATOR RUNS
 dn_runs := $(foreach test,$(DN_TESTS),$(DN_BUILD)/sim/$(test)/results.xml)
