@@ -12,3 +12,6 @@ public_flat_rw -module "wwk_parity_reg" -var "parity_q"
 public_flat_rw -module "wwk_dn_filter" -var "parity_q"
 public_flat_rw -module "wwk_dn_filter" -var "source_q"
 public_flat_rw -module "wwk_dn_filter" -var "sequence_q"
+
+// the saturation test preloads the counters through VPI
+public_flat_rw -module "wwk_dn_regs" -var "count_q"
