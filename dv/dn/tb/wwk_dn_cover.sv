@@ -10,9 +10,6 @@ module wwk_dn_cover
     input char_t                                  host_tx_char_i,
     input logic                                   host_tx_valid_i,
     input logic                                   host_tx_ready_o,
-    input char_t                                  host_rx_char_o,
-    input logic                                   host_rx_valid_o,
-    input logic                                   host_rx_ready_i,
     input char_t                    [NumNets-1:0] net_tx_char_o,
     input logic                     [NumNets-1:0] net_tx_valid_o,
     input logic                     [NumNets-1:0] net_tx_ready_i,
@@ -161,12 +158,12 @@ module wwk_dn_cover
   end
 
   // TRANSMITTED COPIES
-  logic      [NumNets-1:0] tx_active_q;
-  logic      [NumNets-1:0] tx_take;
-  logic      [        2:0] tx_index_q  [NumNets];
-  logic      [        7:0] tx_seq_high_q [NumNets];
-  logic      [   SeqW-1:0] tx_last_seq_q [NumNets];
-  logic      [NumNets-1:0] tx_wrap;
+  logic [NumNets-1:0]           tx_active_q;
+  logic [NumNets-1:0]           tx_take;
+  logic [NumNets-1:0][     2:0] tx_index_q;
+  logic [NumNets-1:0][     7:0] tx_seq_high_q;
+  logic [NumNets-1:0][SeqW-1:0] tx_last_seq_q;
+  logic [NumNets-1:0]           tx_wrap;
 
   assign tx_take = net_tx_valid_o & net_tx_ready_i;
 
@@ -229,7 +226,7 @@ module wwk_dn_cover
       occupancy_next += 1'b1;
     end
     if (verdict_twin) begin
-      occupancy_next -= filter_parity_err ? 2'd2 : 2'd1;
+      occupancy_next -= (OccupancyW + 1)'(filter_parity_err ? 2 : 1);
     end
     if (events.evicted) begin
       occupancy_next -= 1'b1;
@@ -323,8 +320,6 @@ module wwk_dn_cover
   logic [3:0] reset_cycles_q;
   real        edge_time_q;
   real        edge_period_q;
-  real        edge_gap;
-  logic       steady;
 
   assign busy = '{
       host_sending: host_open_q || (|tx_active_q),
@@ -338,7 +333,10 @@ module wwk_dn_cover
   // Every cocotb test restarts the clock and resets the interface at its start, whatever the
   // test before it left. Those resets are not the cases of the plan, so a reset counts only
   // when the clock ran into it at its usual period.
-  always @(posedge clk_i) begin
+  always @(posedge clk_i) begin : sample
+    real  edge_gap;
+    logic steady;
+
     edge_gap = $realtime - edge_time_q;
     steady = edge_period_q > 0.0 && edge_gap > edge_period_q - 0.001 && edge_gap < edge_period_q + 0.001;
     edge_period_q <= edge_gap;
