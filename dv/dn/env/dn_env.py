@@ -13,16 +13,16 @@ from dn_agents import (
 )
 from dn_checkers import TxChecker
 from dn_model import (
-    COUNTERS, DELIVERED, EVICTIONS, EXPIRIES, IRQ_STATUS, NETS, REGISTER_NAMES, SENT, TEST_CONFIG, TWINS, Copy, DnConfig, DnModel, format_chars, is_end,
+    AGE_PERIOD, COUNTERS, DELIVERED, IRQ_STATUS, NETS, REGISTER_NAMES, SENT, TEST_CONFIG, TWINS, Copy, DnConfig, DnModel,
+    format_chars, is_end,
 )
 from dn_network import NetworkModel, RemoteNode
 
 CLOCK_PERIOD_PS = 2500
 BULK_DEST = 40  # destination of the harness's bulk packets
-# The model judges a copy in the cycle of its EOP. The specification does not time the verdict,
-# so a verdict that an aging step this close could turn may go either way.
-VERDICT_MARGIN = 4
-TIMED = (TWINS, DELIVERED, EXPIRIES, EVICTIONS)
+# The model takes a register write when the test asks for it and the interface in the setup
+# cycle, up to this many cycles later.
+WRITE_LAG = 4
 RESET_CYCLES = 4
 OUTPUTS_IN_RESET = ("host_tx_ready", "host_rx_valid", "net_tx_valid", "net_rx_ready", "apb_pready", "irq")
 
@@ -54,7 +54,7 @@ class DnEnv:
         self.seed = seed + int(os.environ.get("COCOTB_RANDOM_SEED", "1")) - 1
         self.rng = random.Random(self.seed)
         self.config = build_config()
-        self.model = DnModel(self.config, margin=VERDICT_MARGIN)
+        self.model = DnModel(self.config)
         self.cycle = 0
         self.watchdog = watchdog
         self.events = {}
@@ -82,7 +82,6 @@ class DnEnv:
 
         self.copies_in = []     # every Copy the receivers took, in order
         self.delivered = []     # (chars, net, first valid, EOP cycle)
-        self.ended = []         # good copies whose EOP was taken in this cycle
         self.rx_stall = [0, 0]  # cycles net_rx_ready was low with a character offered
         self.age_steps = []     # cycles of the model's aging steps
         self.expiry_steps = []  # (cycle, entries freed) of the steps that freed any
@@ -152,7 +151,6 @@ class DnEnv:
                 self.log.info("cycle %d: reset cut %s after %d characters", self.cycle, item, len(item.cycles))
         self.host.reset(keep_queue=self.keep_host_queue)
         self.host_sink.reset()
-        self.ended = []
         self.model.reset()
         self.tx.reset()
         for net in NETS:
@@ -176,6 +174,7 @@ class DnEnv:
             self._write("rst_n", 1)
             self.in_reset = False
             self.release = self.cycle
+            self.model.release(self.cycle)
             self.log.info("cycle %d: reset released", self.cycle)
             self.reset_done.set()
             actions, self.on_release = self.on_release, []
@@ -367,17 +366,7 @@ class DnEnv:
                     self._delivered(record)
 
         # VERDICTS AND AGING
-        self.model.now = cycle
-        if self.ended:
-            ended, self.ended = self.ended, []
-            into = (cycle - self.release) % self.config.age_tick_cycles
-            ticks = self.model.age_period - self.model.age_count - 1
-            step_in = ticks * self.config.age_tick_cycles + (self.config.age_tick_cycles - into if into else 0)
-            self.model.judge(ended, step_in=step_in)
-            for copy in ended:
-                self.log.debug("cycle %d: net %d %s %s", cycle, copy.net, copy.outcome, format_chars(copy.chars, 5))
-        if (cycle - self.release) % self.config.age_tick_cycles == 0:
-            self._age_tick(cycle)
+        self._advance_model(cycle)
         for network in self.networks:
             network.tick(cycle)
 
@@ -388,14 +377,15 @@ class DnEnv:
         self._write("net_tx_ready", tx_ready)
         self._write("host_rx_ready", int(ready))
 
-    def _age_tick(self, cycle):
-        self.model.now = cycle
-        freed = self.model.age_tick()
-        if freed is not None:
-            self.log.debug("cycle %d: aging step, %d freed", cycle, freed)
-            self.age_steps.append(cycle)
+    def _advance_model(self, cycle):
+        judged, steps = self.model.advance(cycle)
+        for copy in judged:
+            self.log.debug("cycle %d: net %d %s %s", copy.cycle, copy.net, copy.outcome, format_chars(copy.chars, 5))
+        for step, freed in steps:
+            self.log.debug("cycle %d: aging step, %d freed", step, freed)
+            self.age_steps.append(step)
             if freed:
-                self.expiry_steps.append((cycle, freed))
+                self.expiry_steps.append((step, freed))
 
     # TRANSACTIONS
 
@@ -405,7 +395,7 @@ class DnEnv:
         outcome = self.model.receive(copy)
         self.copies_in.append(copy)
         if outcome == "check":
-            self.ended.append(copy)
+            self.model.ask(copy)
 
     def _copy_out(self, copy):
         self.tx.copy_seen(copy)
@@ -426,6 +416,8 @@ class DnEnv:
         (packets sent, copies seen, packets delivered, sequence errors, cycles)."""
         if self.host.busy or self.busy():
             self.fail("the bulk source needs an idle interface")
+        if self.model.filter.used:
+            self.fail("the bulk source needs an empty filter, because it moves the insertion pointer unseen")
         if self.model.node_addr != BULK_DEST or not all(self.model.qualifies(net) for net in NETS):
             self.fail(f"the bulk source needs NODE_ADDR {BULK_DEST} and both networks")
         dut = self.dut
@@ -445,15 +437,15 @@ class DnEnv:
         elapsed = round((get_sim_time("ps") - start) / CLOCK_PERIOD_PS)
 
         # The loop counted none of the falling edges from the one that started the bulk source,
-        # so the aging ticks of all of them are given to the model here.
-        for cycle in range(self.cycle + 1, self.cycle + elapsed + 2):
-            if (cycle - self.release) % self.config.age_tick_cycles == 0:
-                self._age_tick(cycle)
+        # so the model is run through all of them here.
+        self._advance_model(self.cycle + elapsed + 1)
         self.cycle += elapsed + 1
         sent, copies, delivered, errors = (int(dut.bulk_sent.value), int(dut.bulk_copies.value),
                                            int(dut.bulk_delivered.value), int(dut.bulk_errors.value))
-        # every packet's second copy met its first in the filter
+        # every packet's second copy met its first in the filter, whose entry the first had
+        # taken at the insertion pointer
         self.model.skip_sequence(sent)
+        self.model.filter.pointer = (self.model.filter.pointer + sent) % self.config.filter_entries
         for net in NETS:
             self.model.count(SENT[net], sent)
         self.model.count(TWINS, sent)
@@ -494,6 +486,9 @@ class DnEnv:
     # REGISTERS
 
     async def write(self, addr, data, strb=0xF):
+        if addr & 0xFFC == AGE_PERIOD:
+            # the step in between would load the new period in the model alone
+            await self.until(lambda: self.cycles_to_age_step() > WRITE_LAG, limit=self.config.age_tick_cycles + 2)
         error = self.model.reg_write(addr, data, strb)
         await self.apb.write(addr, data, strb=strb, error_expected=bool(error))
         return error
@@ -523,16 +518,6 @@ class DnEnv:
                     self.fail(f"{REGISTER_NAMES[addr]} is {got}, {want} copies seen and "
                               f"{self.links[SENT.index(addr)].losses} link losses")
                 continue
-            if addr in TIMED and self.model.ambiguous:
-                got = await self.read(addr, check=False)
-                want = self.model.reg_read(addr)[0]
-                self.log.info("%s is %d, the model has %d with %d verdicts open", REGISTER_NAMES[addr], got, want,
-                              self.model.ambiguous)
-                # a verdict that went the other way also moves the expiry of its first copy's entry
-                if abs(got - want) > self.model.ambiguous * (2 if addr == EXPIRIES else 1):
-                    self.fail(f"{REGISTER_NAMES[addr]} is {got}, the model has {want} with "
-                              f"{self.model.ambiguous} verdicts open")
-                continue
             await self.read(addr)
 
     async def check_irq(self):
@@ -559,9 +544,7 @@ class DnEnv:
 
     def cycles_to_age_step(self):
         """Cycles from now to the model's next aging step."""
-        ticks = self.model.age_period - self.model.age_count
-        into = (self.cycle - self.release) % self.config.age_tick_cycles
-        return ticks * self.config.age_tick_cycles - into
+        return self.model.next_step() - self.cycle
 
     async def away_from_age_step(self, margin=8, room=12):
         """Wait until the last aging step is `margin` cycles past and the next `room` cycles away,
@@ -578,7 +561,7 @@ class DnEnv:
 
     def busy(self):
         return (self.host.busy or any(source.busy for source in self.sources) or any(n.busy for n in self.networks)
-                or any(sink.chars for sink in self.sinks) or bool(self.host_sink.chars)
+                or any(sink.chars for sink in self.sinks) or bool(self.host_sink.chars) or self.model.busy
                 or (self.check_host and bool(self.model.waiting())))
 
     async def drain(self, quiet=40, stuck=4000):
@@ -604,7 +587,8 @@ class DnEnv:
         if counters:
             await self.check_counters()
         stats["delivered"] = len(self.delivered)
-        stats["open verdicts"] = self.model.ambiguous
+        stats["near step"] = self.model.near_step
+        stats["turned by step"] = self.model.turned
         self.log.info("finished: %s", stats)
         return stats
 

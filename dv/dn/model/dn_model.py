@@ -106,6 +106,9 @@ class DnConfig:
 # The testbench harness builds the interface with this configuration.
 TEST_CONFIG = DnConfig(age_tick_cycles=16, age_max=16)
 
+# A verdict this close to an aging step is counted as one near it
+NEAR_STEP = 4
+
 
 def is_end(char):
     return char >= FLAG
@@ -168,7 +171,6 @@ class FilterEntry:
     sequence: int
     aged: bool = False
     written: int = None  # cycle of the verdict that wrote it
-    late: bool = False   # written so close before an aging step that the design may age it a period later
 
 
 class TwinFilter:
@@ -239,17 +241,23 @@ class Copy:
         return copy_tag(self.data)
 
 
+@dataclass
+class Check:
+    copy: Copy
+    asked: int           # cycle in which the receiver asks
+    granted: int = None
+
+
 class Delivery:
     """A committed copy on its way to the host."""
 
-    __slots__ = ("net", "chars", "tag", "commit_cycle", "optional")
+    __slots__ = ("net", "chars", "tag", "commit_cycle")
 
-    def __init__(self, net, chars, tag, commit_cycle, optional=False):
+    def __init__(self, net, chars, tag, commit_cycle):
         self.net = net
         self.chars = chars  # what the host must see, EOP included
         self.tag = tag
         self.commit_cycle = commit_cycle
-        self.optional = optional  # its verdict depended on timing the specification leaves open
 
     def __repr__(self):
         return f"Delivery({NET_NAMES[self.net]} {format_chars(self.chars)})"
@@ -259,15 +267,16 @@ class DnModel:
     """Transaction-level model of the dual-network interface.
 
     The testbench reports what crossed the pins (host packets as the transmitter took them,
-    copies as the receivers took them, aging ticks) and the model answers with the copies
-    to expect on the networks, the verdict on each received copy, the packets due at the
-    host and the register file.
+    copies as the receivers took them) and advances the model cycle by cycle. The model
+    answers with the copies to expect on the networks, the verdict on each received copy in
+    the cycle the filter gives it, the packets due at the host and the register file. Its
+    cycles are the testbench's, from the cycle in which the reset was released.
     """
 
-    def __init__(self, config=TEST_CONFIG, margin=0):
+    def __init__(self, config=TEST_CONFIG):
         self.config = config
         self.filter = TwinFilter(config.filter_entries)
-        self.margin = margin  # cycles of verdict timing the model does not decide, 0 for exact
+        self.released = 0
         self.reset()
 
     # RESET
@@ -282,7 +291,8 @@ class DnModel:
         self.sequence = 0
         self.filter.reset()
         self.pending = {net: deque() for net in NETS}  # committed, not yet delivered
-        self.last_judged = None
+        self.checks = []           # asked and not yet judged, in the order asked
+        self.last_served = None
         self.last_merged = None
         self.link_up = [True, True]
         self.out_of_service = [False, False]
@@ -291,10 +301,18 @@ class DnModel:
         self.age_count = 0
         self.age_period = c.age_max
         self.age_steps = 0
+        self.step_due = None       # cycle of the aging step after the tick that completed a period
+        self.last_step = None
         self.expired = 0
-        self.now = 0               # cycle, kept by the testbench
-        self.ambiguous = 0         # verdicts that could go either way
-        self.recent_expired = {}   # tag: (cycle of the step that freed it, entry was late)
+        self.now = self.released   # last cycle advanced through
+        self.near_step = 0         # verdicts within NEAR_STEP cycles of an aging step
+        self.turned = 0            # of those, verdicts that the step on its other side would change
+        self.freed_at = {}         # tag: cycle of the aging step that freed it
+
+    def release(self, cycle):
+        """The reset was released in `cycle`, which counts as the first cycle after it."""
+        self.released = cycle
+        self.now = cycle
 
     # REGISTER FILE
 
@@ -430,99 +448,114 @@ class DnModel:
         copy.outcome = kind
         return kind
 
-    def judge(self, copies, step_in=None):
-        """Verdicts on good copies whose EOPs were taken in the same cycle, in arbitration order.
+    # TWIN CHECKS
 
-        The model judges in the cycle of the EOP, and the specification does not time the
-        verdict after it. With `margin` set and `step_in` (cycles to the next aging step)
-        given, a verdict that an aging step close by could turn is taken as the model finds
-        it, and its delivery is optional either way.
-        """
-        if len(copies) > 1:
-            first = 1 if self.last_judged == 0 else 0
-            copies = sorted(copies, key=lambda c: c.net != first)
-        for copy in copies:
-            uncertain = self._uncertain(copy.tag, step_in)
-            verdict, evicted = self.filter.check(copy.tag)
-            self.last_judged = copy.net
-            copy.outcome = verdict
-            if evicted:
-                self.count(EVICTIONS)
-            delivery = Delivery(copy.net, [*copy.data, EOP], copy.tag, copy.cycle, optional=uncertain)
-            if verdict == "twin":
-                self.count(TWINS)
-                if uncertain:
-                    self.pending[copy.net].append(delivery)
-            else:
-                self.filter.find(copy.tag).written = self.now
-                self.pending[copy.net].append(delivery)
-            if uncertain:
-                self.ambiguous += 1
-        return copies
+    def ask(self, copy):
+        """A good copy's EOP was taken in `copy.cycle`, so its receiver asks in the cycle after."""
+        self.checks.append(Check(copy, copy.cycle + 1))
 
-    def _uncertain(self, tag, step_in):
-        if not self.margin or step_in is None:
-            return False
+    def advance(self, cycle):
+        """Run the filter up to and including `cycle`. Returns the copies judged and the aging steps
+        taken, as (cycle, entries freed)."""
+        judged, steps = [], []
+        while self.now < cycle:
+            self.now += 1
+            self._cycle(self.now, judged, steps)
+        return judged, steps
+
+    def _cycle(self, now, judged, steps):
+        # verdict on the check granted in the cycle before
+        granted = next((check for check in self.checks if check.granted is not None), None)
+        if granted is not None:
+            self.checks.remove(granted)
+            self._verdict(granted.copy, now)
+            judged.append(granted.copy)
+
+        # an aging step acts after the verdict of its cycle
+        if self.step_due == now:
+            steps.append((now, self._age_step(now)))
+
+        # grant, round robin when both receivers ask
+        asking = [check for check in self.checks if check.asked <= now]
+        if asking:
+            first = 1 if self.last_served == 0 else 0
+            check = min(asking, key=lambda check: check.copy.net != first)
+            check.granted = now
+            self.last_served = check.copy.net
+
+        # aging tick, every AgeTickCycles counting the release cycle as the first
+        if (now - self.released + 1) % self.config.age_tick_cycles == 0:
+            self._age_tick(now)
+
+    def _verdict(self, copy, now):
+        tag = copy.tag
         entry = self.filter.find(tag)
-        if entry is not None:
-            # the design may free it at the step before its verdict
-            return entry.aged and step_in <= self.margin
-        if tag not in self.recent_expired:
-            return False
-        freed, late = self.recent_expired[tag]
-        period = self.regs[AGE_PERIOD] * self.config.age_tick_cycles
-        return self.now - freed <= self.margin or (late and self.now - freed <= period + self.margin)
+        step = self.next_step()
+        if (self.last_step is not None and now - self.last_step <= NEAR_STEP) or step - now <= NEAR_STEP:
+            self.near_step += 1
+            if (entry is not None and entry.aged and step - now <= NEAR_STEP) or \
+                    (entry is None and now - self.freed_at.get(tag, -NEAR_STEP - 1) <= NEAR_STEP):
+                self.turned += 1
 
-    def age_tick(self):
-        """One aging tick. Returns the entries freed when it takes an aging step, else None."""
+        verdict, evicted = self.filter.check(tag)
+        copy.outcome = verdict
+        if evicted:
+            self.count(EVICTIONS)
+        if verdict == "twin":
+            self.count(TWINS)
+        else:
+            self.filter.find(tag).written = now
+            self.pending[copy.net].append(Delivery(copy.net, [*copy.data, EOP], tag, now))
+
+    def _age_tick(self, now):
         self.age_ticks += 1
         if self.age_ticks >= 3 * self.config.age_max:
             self.quiet = False
         self.age_count += 1
-        if self.age_count < self.age_period:
-            return None
+        if self.age_count == self.age_period:
+            self.step_due = now + 1
+
+    def _age_step(self, now):
+        self.step_due = None
         self.age_count = 0
         self.age_period = self.regs[AGE_PERIOD]
         self.age_steps += 1
-        if self.margin:
-            for slot in self.filter.slots:
-                if slot is not None and not slot.aged and slot.written is not None \
-                        and 0 < self.now - slot.written <= self.margin:
-                    slot.late = True
-                    self.ambiguous += 1
-        freed = self.filter.age_step(self.now)
+        self.last_step = now
+        freed = self.filter.age_step(now)
         for slot in freed:
-            self.recent_expired[(slot.source, slot.sequence)] = (self.now, slot.late)
-        keep = 3 * self.config.age_max * self.config.age_tick_cycles
-        self.recent_expired = {tag: when for tag, when in self.recent_expired.items() if self.now - when[0] <= keep}
+            self.freed_at[(slot.source, slot.sequence)] = now
+        self.freed_at = {tag: when for tag, when in self.freed_at.items() if now - when <= NEAR_STEP}
         self.expired += len(freed)
         self.count(EXPIRIES, len(freed))
         return len(freed)
 
+    def next_step(self):
+        """Cycle of the next aging step after the cycle last advanced through."""
+        if self.step_due is not None:
+            return self.step_due
+        ticks = self.config.age_tick_cycles
+        phase = (self.now - self.released + 1) % ticks
+        tick = self.now + (ticks - phase if phase else ticks)
+        return tick + (self.age_period - self.age_count - 1) * ticks + 1
+
+    @property
+    def busy(self):
+        return bool(self.checks)
+
     # HOST RECEIVE
 
     def deliver(self, chars):
-        """A packet taken by the host. Returns the network it came from, raises on a mismatch.
-
-        Optional deliveries ahead of the match in its network's queue did not happen."""
+        """A packet taken by the host. Returns the network it came from, raises on a mismatch."""
         chars = list(chars)
-        matches = {}
-        for net in NETS:
-            for index, delivery in enumerate(self.pending[net]):
-                if delivery.chars == chars:
-                    matches[net] = index
-                    break
-                if not delivery.optional:
-                    break
+        matches = [net for net in NETS if self.pending[net] and self.pending[net][0].chars == chars]
         if not matches:
             want = {NET_NAMES[net]: self.pending[net][0] for net in NETS if self.pending[net]}
             raise AssertionError(f"host received {format_chars(chars)}, waiting: {want or 'nothing'}")
-        net = min(matches, key=lambda net: self.pending[net][matches[net]].commit_cycle)
-        for _ in range(matches[net] + 1):
-            self.pending[net].popleft()
+        net = min(matches, key=lambda net: self.pending[net][0].commit_cycle)
+        self.pending[net].popleft()
         self.last_merged = net
         self.count(DELIVERED)
         return net
 
     def waiting(self):
-        return [d for net in NETS for d in self.pending[net] if not d.optional]
+        return [delivery for net in NETS for delivery in self.pending[net]]

@@ -6,8 +6,25 @@ from dn_model import (
 )
 
 
+# Ticks every 4 cycles and steps every 4 ticks, so that aging steps fall in cycles 16, 32, ...
+SHORT = DnConfig(age_tick_cycles=4, age_max=4)
+
+
 def good_copy(net, source, sequence, body=(), dest=32, cycle=0):
     return Copy(net, [*tag_chars(dest, source, sequence), *body, EOP], cycle=cycle)
+
+
+def judge(model, *copies, eop=None):
+    """Copies whose EOPs are taken in cycle `eop` (the next by default), run until all are judged."""
+    eop = model.now + 1 if eop is None else eop
+    model.advance(eop - 1)
+    for copy in copies:
+        copy.cycle = eop
+        assert model.receive(copy) == "check", copy
+        model.ask(copy)
+    judged, _ = model.advance(eop + 1 + len(copies))
+    assert sorted(map(id, judged)) == sorted(map(id, copies)), judged
+    return judged
 
 
 # REGISTERS
@@ -136,9 +153,8 @@ def test_twins_in_either_order():
     model = DnModel()
     first = good_copy(1, 40, 7, [1, 2])
     second = good_copy(0, 40, 7, [1, 2])
-    assert model.receive(first) == "check"
-    model.judge([first])
-    model.judge([second])
+    judge(model, first)
+    judge(model, second)
     assert (first.outcome, second.outcome) == ("commit", "twin")
     assert model.reg("TWINS") == 1
     assert model.deliver([32, 40, 0, 7, 1, 2, EOP]) == 1
@@ -148,14 +164,41 @@ def test_twins_in_either_order():
 
 def test_same_cycle_arbitration():
     model = DnModel()
-    model.judge([good_copy(1, 40, 100)])
+    judge(model, good_copy(1, 40, 100))
     a, b = good_copy(0, 40, 1), good_copy(1, 40, 1)
-    model.judge([a, b])
+    assert judge(model, b, a) == [a, b]
     assert (a.outcome, b.outcome) == ("commit", "twin")
-    model.judge([good_copy(0, 40, 101)])
+    judge(model, good_copy(0, 40, 101))
     a, b = good_copy(0, 40, 2), good_copy(1, 40, 2)
-    model.judge([a, b])
+    assert judge(model, a, b) == [b, a]
     assert (a.outcome, b.outcome) == ("twin", "commit")
+
+
+def test_verdict_timing():
+    model = DnModel()
+    model.release(0)
+    copy = good_copy(0, 40, 1, cycle=10)
+    model.receive(copy)
+    model.ask(copy)
+    assert model.advance(11) == ([], [])
+    assert model.advance(12) == ([copy], [])
+    assert model.pending[0][0].commit_cycle == 12
+
+    # EOPs in the same cycle: the second waits one cycle for the grant
+    a, b = good_copy(0, 41, 1, cycle=20), good_copy(1, 41, 2, cycle=20)
+    for copy in (a, b):
+        model.receive(copy)
+        model.ask(copy)
+    assert model.advance(22)[0] == [b]
+    assert model.advance(23)[0] == [a]
+
+    # adjacent EOPs: each is judged two cycles after its own
+    a, b = good_copy(0, 42, 1, cycle=30), good_copy(1, 42, 1, cycle=31)
+    for copy in (a, b):
+        model.receive(copy)
+        model.ask(copy)
+    assert model.advance(32)[0] == [a] and model.advance(33)[0] == [b]
+    assert (a.outcome, b.outcome) == ("commit", "twin")
 
 
 def test_filter_ring():
@@ -173,45 +216,90 @@ def test_filter_ring():
     assert not table.holds((40, 0)) and not table.holds((40, 2)) and table.holds((40, 3))
 
 
+def test_aging_schedule():
+    model = DnModel(SHORT)
+    model.release(100)
+    assert model.next_step() == 116
+    _, steps = model.advance(150)
+    assert steps == [(116, 0), (132, 0), (148, 0)]
+    assert model.next_step() == 164
+    model.advance(163)
+    assert model.step_due == 164 and model.next_step() == 164
+
+
 def test_aging_lifetime():
-    model = DnModel(DnConfig(age_tick_cycles=1, age_max=4))
-    model.judge([good_copy(0, 40, 1)])
-    for now in range(1, 4):
-        model.now = now
-        assert model.age_tick() is None
-    model.now = 4
-    assert model.age_tick() == 0
-    assert model.filter.holds((40, 1))
-    for now in range(5, 8):
-        model.now = now
-        model.age_tick()
-    model.now = 8
-    assert model.age_tick() == 1
+    model = DnModel(SHORT)
+    model.release(0)
+    judge(model, good_copy(0, 40, 1), eop=3)
+    assert model.advance(16)[1] == [(16, 0)]
+    assert model.filter.find((40, 1)).aged
+    assert model.advance(32)[1] == [(32, 1)]
     assert model.reg("EXPIRIES") == 1
     assert model.reg("EVICTIONS") == 0
 
 
+def test_verdict_and_step_same_cycle():
+    # a twin judged in the cycle of the step that would free its entry is dropped first
+    model = DnModel(SHORT)
+    model.release(0)
+    judge(model, good_copy(0, 40, 1), eop=3)
+    twin = good_copy(1, 40, 1)
+    judge(model, twin, eop=30)
+    assert twin.outcome == "twin" and model.reg("EXPIRIES") == 0
+
+    # one cycle later the step has freed it
+    model = DnModel(SHORT)
+    model.release(0)
+    judge(model, good_copy(0, 40, 1), eop=3)
+    twin = good_copy(1, 40, 1)
+    judge(model, twin, eop=31)
+    assert twin.outcome == "commit" and model.reg("EXPIRIES") == 1
+
+    # an entry written in the cycle of a step keeps its age bit clear through that step
+    for eop, aged in ((13, True), (14, False)):
+        model = DnModel(SHORT)
+        model.release(0)
+        judge(model, good_copy(0, 40, 1), eop=eop)
+        model.advance(16)
+        assert model.filter.find((40, 1)).aged is aged, eop
+
+
+def test_near_step_counts():
+    model = DnModel(SHORT)
+    model.release(0)
+    judge(model, good_copy(0, 40, 1), eop=3)
+    judge(model, good_copy(0, 40, 2), eop=8)
+    assert model.near_step == 0
+    # a hit on an aged entry 2 cycles before the step that frees it
+    judge(model, good_copy(1, 40, 1), eop=28)
+    # a miss on a tag freed 3 cycles before
+    judge(model, good_copy(1, 40, 2), eop=33)
+    assert (model.near_step, model.turned) == (2, 2)
+
+
 def test_age_period_write_applies_at_step():
-    model = DnModel(DnConfig(age_tick_cycles=1, age_max=8))
+    model = DnModel(DnConfig(age_tick_cycles=2, age_max=8))
+    model.release(0)
+    model.advance(5)
     model.reg_write(AGE_PERIOD, 2)
-    steps = [tick for tick in range(1, 13) if model.age_tick() is not None]
-    assert steps == [8, 10, 12]
+    _, steps = model.advance(30)
+    assert [cycle for cycle, _ in steps] == [16, 20, 24, 28]
 
 
 def test_quiet_time():
     model = DnModel(TEST_CONFIG)
+    model.release(0)
     assert TEST_CONFIG.quiet_cycles == 768
-    for _ in range(47):
-        model.age_tick()
+    model.advance(766)
     assert model.reg("STATUS") & 0x10
-    model.age_tick()
+    model.advance(767)
     assert not model.reg("STATUS") & 0x10
 
 
 def test_merge_and_delivered():
     model = DnModel()
-    model.judge([good_copy(0, 40, 1, [5], cycle=10)])
-    model.judge([good_copy(1, 41, 1, [6], cycle=11)])
+    judge(model, good_copy(0, 40, 1, [5]))
+    judge(model, good_copy(1, 41, 1, [6]))
     assert model.deliver([32, 41, 0, 1, 6, EOP]) == 1
     assert model.deliver([32, 40, 0, 1, 5, EOP]) == 0
     assert model.reg("DELIVERED") == 2
@@ -219,7 +307,7 @@ def test_merge_and_delivered():
 
 def test_reset_empties_everything():
     model = DnModel()
-    model.judge([good_copy(0, 40, 1)])
+    judge(model, good_copy(0, 40, 1))
     model.choose(model.host_packet([40, EOP]))
     model.reset()
     assert model.filter.used == 0 and model.sequence == 0 and not model.waiting()
@@ -229,47 +317,3 @@ def test_reset_empties_everything():
 def test_copy_tag():
     assert copy_tag([32, 40, 1, 2]) == (40, 0x102)
     assert copy_tag([32, 40, 1]) is None
-
-
-def test_verdict_near_step_is_optional():
-    model = DnModel(DnConfig(age_tick_cycles=1, age_max=4), margin=2)
-
-    # an entry written one cycle before a step may be aged a period later by the design
-    for now in range(1, 12):
-        model.now = now
-        model.age_tick()
-    model.now = 12
-    model.judge([good_copy(0, 40, 1, cycle=12)])
-    model.now = 13
-    assert model.age_tick() == 0
-    assert model.filter.find((40, 1)).late and model.ambiguous == 1
-
-    # a twin judged one cycle before the step that frees its entry may pass
-    model.reset()
-    model.now = 10
-    model.judge([good_copy(0, 40, 1, cycle=10)])
-    for now in range(11, 17):
-        model.now = now
-        model.age_tick()
-    assert model.filter.find((40, 1)).aged
-    twin = good_copy(1, 40, 1, cycle=17)
-    model.now = 17
-    model.judge([twin], step_in=1)
-    assert twin.outcome == "twin" and model.ambiguous == 1
-    assert [d.net for d in model.waiting()] == [0]
-    assert model.deliver([32, 40, 0, 1, EOP]) == 0
-    assert model.deliver([32, 40, 0, 1, EOP]) == 1
-
-
-def test_step_skips_entry_written_in_its_cycle():
-    model = DnModel(DnConfig(age_tick_cycles=1, age_max=2))
-    model.now = 1
-    model.age_tick()
-    model.now = 2
-    model.judge([good_copy(0, 40, 1, cycle=2)])
-    assert model.age_tick() == 0
-    assert not model.filter.find((40, 1)).aged
-    model.now = 3
-    model.age_tick()
-    model.now = 4
-    assert model.age_tick() == 0 and model.filter.find((40, 1)).aged
