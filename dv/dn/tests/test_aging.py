@@ -3,11 +3,11 @@ from apb_watch import ApbWatch
 
 from dn_agents import SourceItem
 from dn_env import DnEnv
-from dn_model import AGE_PERIOD, DELIVERED, EOP, EXPIRIES, TWINS, tag_chars
+from dn_model import AGE_PERIOD, EOP, EXPIRIES, tag_chars
 
 PERIOD_TICKS = 4
 SWEEP = range(-6, 7)
-STEP_SLACK = 3  # cycles between the model's aging step and the design's, either way
+READ_SPACING = 2  # cycles between the setup phases of back-to-back reads
 
 
 async def next_step(env):
@@ -62,7 +62,8 @@ async def test_aging_schedule(dut):
         assert before and after, reads
         env.log.info("AGE_PERIOD %d: model step in cycle %d, EXPIRIES moved between reads set up in %d and %d",
                      period, freed, before[-1], after[0])
-        assert before[-1] - STEP_SLACK <= freed <= after[0] + STEP_SLACK, (freed, before[-1], after[0])
+        # a read samples in its setup cycle, so one set up in the step's own cycle sees the old count
+        assert before[-1] <= freed < after[0] <= freed + READ_SPACING, (freed, before[-1], after[0])
         assert freed - first == length
     await env.finish()
 
@@ -73,25 +74,33 @@ async def test_verdict_and_step_same_cycle(dut):
     the step would, and an entry written then keeps its age bit clear.
 
     Sweep 1 moves a twin's EOP across the step that frees its entry; sweep 2 moves a first copy's
-    EOP across the step that would age it. Whatever the verdict latency, the offsets that end in a
-    drop must be all up to one cycle in sweep 1 and all from one cycle in sweep 2, and that cycle must
-    be the same in both."""
+    EOP across the step that would age it. The offsets that end in a drop must be all up to one
+    cycle in sweep 1 and all from one cycle in sweep 2, the same cycle in both, and every outcome
+    must be the model's, whose verdicts come two cycles after the EOP. Sweep 3 repeats sweep 1
+    with a copy on the other network whose EOP comes in the twin's cycle and wins the grant, so
+    the twin's verdict comes one cycle later and the last offset that drops is one lower."""
     env = DnEnv(dut, seed=802, watchdog=60000)
     await env.start()
-    env.check_host = False
     await env.write(AGE_PERIOD, PERIOD_TICKS)
     length = PERIOD_TICKS * env.config.age_tick_cycles
     node = env.model.node_addr
     sequence = 0
-    outcomes = {1: {}, 2: {}}
+    outcomes = {1: {}, 2: {}, 3: {}}
+    predicted = {1: {}, 2: {}, 3: {}}
 
-    for sweep in (1, 2):
+    for sweep in (1, 2, 3):
         for offset in SWEEP:
             sequence += 1
             chars = [*tag_chars(node, 140, sequence), EOP]
             step = await next_step(env)
             if sweep == 1:
                 first = copy_at(env, 0, chars, step + 20)
+                twin = copy_at(env, 1, chars, step + 2 * length + offset)
+            elif sweep == 3:
+                # B is served last, so A goes first when both ask in one cycle
+                first = copy_at(env, 0, chars, step + 20)
+                copy_at(env, 1, [*tag_chars(node, 141, sequence), EOP], step + 2 * length - 30)
+                rival = copy_at(env, 0, [*tag_chars(node, 142, sequence), EOP], step + 2 * length + offset)
                 twin = copy_at(env, 1, chars, step + 2 * length + offset)
             else:
                 first = copy_at(env, 0, chars, step + length + offset)
@@ -103,10 +112,14 @@ async def test_verdict_and_step_same_cycle(dut):
                 "a copy was held back, so its EOP missed its cycle"
             copies = [chars2 for chars2, *_ in env.host_sink.packets[delivered:] if chars2 == chars]
             outcomes[sweep][offset] = "dropped" if len(copies) == 1 else "again"
+            predicted[sweep][offset] = "dropped" if twin.copy.outcome == "twin" else "again"
             assert len(copies) in (1, 2), copies
+            if sweep == 3:
+                assert rival.end_cycle == twin.end_cycle, "the rival's EOP missed the twin's cycle"
 
     env.log.info("sweep 1 (twin across the freeing step): %s", outcomes[1])
     env.log.info("sweep 2 (first copy across the aging step): %s", outcomes[2])
+    env.log.info("sweep 3 (sweep 1, the twin granted a cycle late): %s", outcomes[3])
     dropped_1 = [offset for offset in SWEEP if outcomes[1][offset] == "dropped"]
     dropped_2 = [offset for offset in SWEEP if outcomes[2][offset] == "dropped"]
     assert dropped_1 and dropped_1 == list(range(SWEEP[0], dropped_1[-1] + 1)), outcomes[1]
@@ -114,11 +127,15 @@ async def test_verdict_and_step_same_cycle(dut):
     assert len(dropped_1) < len(SWEEP) and len(dropped_2) < len(SWEEP), "the sweeps missed the step"
     assert dropped_1[-1] == dropped_2[0], (f"sweep 1 drops up to offset {dropped_1[-1]}, "
                                           f"sweep 2 from offset {dropped_2[0]}")
+    dropped_3 = [offset for offset in SWEEP if outcomes[3][offset] == "dropped"]
+    assert dropped_3 == dropped_1[:-1], outcomes[3]
+    assert outcomes == predicted, f"the model has {predicted}"
 
     # counters: a twin dropped frees its entry without expiry, an entry passed again expires twice
     await env.cycles(3 * length)
     again = sum(outcome == "again" for sweep in outcomes.values() for outcome in sweep.values())
-    dropped = 2 * len(SWEEP) - again
-    assert await env.read(TWINS, check=False) == dropped
-    assert await env.read(DELIVERED, check=False) == 2 * len(SWEEP) + again
-    assert await env.read(EXPIRIES, check=False) == 2 * again
+    dropped = 3 * len(SWEEP) - again
+    assert env.model.reg("TWINS") == dropped
+    assert env.model.reg("DELIVERED") == 5 * len(SWEEP) + again
+    assert env.model.reg("EXPIRIES") == 2 * again + 2 * len(SWEEP)
+    await env.finish()

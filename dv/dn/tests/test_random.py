@@ -3,7 +3,7 @@ import os
 import cocotb
 
 from dn_env import DnEnv
-from dn_model import ABANDONED, CTRL, EEP, EOP, TIMEOUT_LIMIT, TIMEOUT_PRESCALE, TX_DISCARDED
+from dn_model import ABANDONED, AGE_PERIOD, CTRL, EEP, EOP, TIMEOUT_LIMIT, TIMEOUT_PRESCALE, TX_DISCARDED
 
 HOST_RATE = 0.8
 SOAK = int(os.environ.get("DN_SOAK", "1"))  # more packets in every test, for longer runs by hand
@@ -158,3 +158,41 @@ async def test_random_stuck(dut):
     env.log.info("spells %s, abandoned %s, dropped while waiting %d, DELIVERED %d",
                  [len(spells[net]) for net in (0, 1)], env.tx.abandoned, dropped, env.model.reg("DELIVERED"))
     assert sum(env.tx.abandoned.values()) > 0, "the spells caused no timeout"
+
+
+@cocotb.test()
+async def test_random_aging(dut):
+    """Twins skewed by up to three short aging periods, so that many verdicts fall within a few cycles
+    of the step that frees or ages their entry: every verdict, delivery and counter as the model
+    times it, AGE_PERIOD changing on the way."""
+    env = DnEnv(dut, seed=506, watchdog=60000 * SOAK, latency=(8, 48))
+    await env.start()
+    rng = env.rng
+    env.backpressure(host_rx=0.9, net_tx=0.9, host_gap=0.1, net_gap=0.05)
+    nodes = [env.node(source) for source in rng.sample(range(33, 255), 4)]
+    await env.quiet_end()
+
+    for turn in range(6):
+        period = rng.choice([1, 1, 2, 3]) * env.config.age_tick_cycles
+        await env.write(AGE_PERIOD, period // env.config.age_tick_cycles)
+        due = 0
+        for _ in range(60 * SOAK):
+            due += rng.randint(2, 12)
+            if rng.random() < 0.2:
+                env.send([env.model.node_addr, *payload(rng, 0, 20), EOP], delay=rng.randint(0, 8))
+                continue
+            skew = [due, due + rng.randint(0, 5 * period // 2)]
+            rng.shuffle(skew)
+            nets = rng.choice([(0, 1)] * 8 + [(0,), (1,)])
+            rng.choice(nodes).packet(payload(rng, 0, 16), nets=nets, skew=skew)
+        await env.drain()
+        env.log.info("turn %d: AGE_PERIOD %d cycles, %d verdicts near a step, %d turned by it", turn, period,
+                     env.model.near_step, env.model.turned)
+
+    # the counters are read between aging steps, which needs a longer period
+    await env.write(AGE_PERIOD, 4)
+    await env.cycles(4 * period)
+    stats = await env.finish()
+    env.log.info("%s, TWINS %d, EXPIRIES %d, EVICTIONS %d", stats, env.model.reg("TWINS"), env.model.reg("EXPIRIES"),
+                 env.model.reg("EVICTIONS"))
+    assert env.model.turned >= 5, f"only {env.model.turned} verdicts were decided by an aging step close by"
