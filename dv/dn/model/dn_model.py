@@ -171,6 +171,7 @@ class FilterEntry:
     sequence: int
     aged: bool = False
     written: int = None  # cycle of the verdict that wrote it
+    parity_ok: bool = True
 
 
 class TwinFilter:
@@ -193,17 +194,41 @@ class TwinFilter:
         return next((slot for slot in self.slots if slot is not None and (slot.source, slot.sequence) == tag), None)
 
     def check(self, tag):
-        """Verdict on one tag: ("twin" | "commit", evicted)."""
-        for index, slot in enumerate(self.slots):
-            if slot is not None and (slot.source, slot.sequence) == tag:
+        """Verdict on one tag: ("twin" | "commit", evicted, a parity check failed)."""
+        hits = [index for index, slot in enumerate(self.slots)
+                if slot is not None and (slot.source, slot.sequence) == tag]
+        good = [index for index in hits if self.slots[index].parity_ok]
+        failed = [index for index in hits if not self.slots[index].parity_ok]
+
+        # a good hit wins over one whose parity fails, and both are freed
+        if good:
+            for index in good[:1] + failed:
                 self.slots[index] = None
-                return "twin", False
+            return "twin", False, bool(failed)
+
+        # a hit whose parity fails commits the copy and writes its tag there, the pointer staying
+        if failed:
+            self.slots[failed[0]] = FilterEntry(*tag)
+            return "commit", False, True
 
         # The entries form a ring: a miss always takes the entry at the pointer.
         evicted = self.slots[self.pointer] is not None
         self.slots[self.pointer] = FilterEntry(*tag)
         self.pointer = (self.pointer + 1) % len(self.slots)
-        return "commit", evicted
+        return "commit", evicted, False
+
+    def upset(self, index, tag):
+        """One upset turns the tag of valid entry `index` into `tag`, and its parity then fails."""
+        slot = self.slots[index]
+        if slot is None:
+            raise ValueError(f"entry {index} is free")
+        slot.source, slot.sequence = tag
+        slot.parity_ok = False
+
+    def index(self, tag):
+        places = [index for index, slot in enumerate(self.slots)
+                  if slot is not None and (slot.source, slot.sequence) == tag]
+        return places[0] if len(places) == 1 else None
 
     def age_step(self, now=None):
         """Free the aged entries and age the others, except an entry a verdict wrote in cycle `now`.
@@ -497,10 +522,12 @@ class DnModel:
                     (entry is None and now - self.freed_at.get(tag, -NEAR_STEP - 1) <= NEAR_STEP):
                 self.turned += 1
 
-        verdict, evicted = self.filter.check(tag)
+        verdict, evicted, parity_failed = self.filter.check(tag)
         copy.outcome = verdict
         if evicted:
             self.count(EVICTIONS)
+        if parity_failed:
+            self.count(PARITY_ERRORS)
         if verdict == "twin":
             self.count(TWINS)
         else:

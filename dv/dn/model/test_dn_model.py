@@ -204,16 +204,42 @@ def test_verdict_timing():
 def test_filter_ring():
     table = TwinFilter(4)
     for seq in range(4):
-        assert table.check((40, seq)) == ("commit", False)
-    assert table.check((40, 1)) == ("twin", False)
+        assert table.check((40, seq)) == ("commit", False, False)
+    assert table.check((40, 1)) == ("twin", False, False)
     # the freed entry 1 is not reused before the pointer comes round to it
-    assert table.check((40, 9)) == ("commit", True)
+    assert table.check((40, 9)) == ("commit", True, False)
     assert table.slots[0].sequence == 9 and table.slots[1] is None
-    assert table.check((40, 10)) == ("commit", False)
+    assert table.check((40, 10)) == ("commit", False, False)
     assert table.slots[1].sequence == 10
-    assert table.check((40, 11)) == ("commit", True)
+    assert table.check((40, 11)) == ("commit", True, False)
     assert table.slots[2].sequence == 11
     assert not table.holds((40, 0)) and not table.holds((40, 2)) and table.holds((40, 3))
+
+
+def test_filter_parity():
+    table = TwinFilter(4)
+    for seq in range(3):
+        table.check((40, seq))
+
+    # a hit on the failing entry alone commits and writes the tag there, the pointer staying
+    table.upset(0, (40, 7))
+    assert table.check((40, 7)) == ("commit", False, True)
+    assert table.index((40, 7)) == 0 and table.slots[0].parity_ok and table.pointer == 3
+    assert table.check((40, 7)) == ("twin", False, False)
+
+    # a good hit wins, and the failing entry is freed as well
+    table.upset(1, (40, 2))
+    assert table.check((40, 2)) == ("twin", False, True)
+    assert table.slots[1] is None and table.slots[2] is None
+
+
+def test_parity_counts():
+    model = DnModel()
+    judge(model, good_copy(0, 40, 1))
+    model.filter.upset(model.filter.index((40, 1)), (40, 3))
+    judge(model, good_copy(0, 40, 3))
+    assert model.reg("PARITY_ERRORS") == 1 and model.reg("IRQ_STATUS") & 1 << 1
+    assert [d.tag for d in model.waiting()] == [(40, 1), (40, 3)]
 
 
 def test_aging_schedule():
