@@ -6,7 +6,10 @@ DN_SEED ?= 1
 DN_JOBS ?= 3
 # the longest modules start first, so that they do not finish the run alone
 DN_FIRST := test_wrap test_random test_rx
-DN_TESTS ?= $(DN_FIRST) $(filter-out $(DN_FIRST),$(sort $(basename $(notdir $(wildcard $(DN_DIR)/tests/test_*.py)))))
+# modules for the build with a small twin filter only
+DN_SMALL_TESTS := test_filter_small
+DN_SMALL_ENTRIES ?= 2
+DN_TESTS ?= $(DN_FIRST) $(filter-out $(DN_FIRST) $(DN_SMALL_TESTS),$(sort $(basename $(notdir $(wildcard $(DN_DIR)/tests/test_*.py)))))
 DN_FILE_LIST ?= rtl/wwk_dual_net.f
 DN_DEFINES ?=
 PYTHON ?= python3
@@ -40,7 +43,7 @@ DN_VLT_FLAGS := --cc --exe --vpi --prefix Vtop -o Vtop --top-module $(DN_TOP) \
 	-Wno-fatal -Wno-lint -Wno-style \
 	--output-split 4000 --output-split-cfuncs 400 -LDFLAGS "-Wl,-rpath,$(DN_COCOTB_LIB) -L$(DN_COCOTB_LIB) -lcocotbvpi_verilator"
 
-.PHONY: test-dn test-dn-verilator test-dn-notmr test-dn-model dn-runs dn-vlt-runs dn-clean
+.PHONY: test-dn test-dn-verilator test-dn-notmr test-dn-small test-dn-model dn-runs dn-vlt-runs dn-clean
 
 # FILE LIST
 # Entries of the design list are relative to the repository root, and the runs start in
@@ -102,6 +105,10 @@ test-dn-verilator: $(DN_VLT_DIR)/obj/Vtop
 # BUILD VARIANTS
 test-dn-notmr:
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) test-dn DN_BUILD=$(DN_BUILD)/notmr DN_DEFINES=WWK_TMR_OFF
+
+test-dn-small:
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) test-dn DN_BUILD=$(DN_BUILD)/small \
+		DN_DEFINES='$(strip $(DN_DEFINES) WWK_DN_FILTER_ENTRIES=$(DN_SMALL_ENTRIES))' DN_TESTS='$(DN_SMALL_TESTS)'
 
 # MODEL SELF-TESTS
 test-dn-model:

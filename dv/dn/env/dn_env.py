@@ -28,12 +28,16 @@ OUTPUTS_IN_RESET = ("host_tx_ready", "host_rx_valid", "net_tx_valid", "net_rx_re
 
 
 def build_config():
-    """Model configuration of the harness, with TMR as the make rules compiled it."""
+    """Model configuration of the harness, with TMR and the filter size as the make rules compiled it."""
     defines = os.environ.get("DV_DEFINES")
     if defines is None:
         raise AssertionError("DV_DEFINES is not set, so the build under test is unknown; "
                              "run the tests through the make targets")
-    return DnConfig(**{**TEST_CONFIG.__dict__, "tmr": "WWK_TMR_OFF" not in defines.split()})
+    values = dict(define.partition("=")[::2] for define in defines.split())
+    config = {**TEST_CONFIG.__dict__, "tmr": "WWK_TMR_OFF" not in values}
+    if "WWK_DN_FILTER_ENTRIES" in values:
+        config["filter_entries"] = int(values["WWK_DN_FILTER_ENTRIES"])
+    return DnConfig(**config)
 
 
 class DnEnv:

@@ -56,12 +56,19 @@ module wwk_dn_tb
     output logic [31:0]               bulk_errors
 );
 
-  // Short aging so that the quiet time is 3 x 16 x 16 = 768 cycles
+  // Short aging so that the quiet time is 3 x 16 x 16 = 768 cycles. WWK_DN_FILTER_ENTRIES
+  // gives the small filter that some tests need.
+`ifdef WWK_DN_FILTER_ENTRIES
+  localparam int unsigned TestFilterEntries = `WWK_DN_FILTER_ENTRIES;
+`else
+  localparam int unsigned TestFilterEntries = wwk_dn_pkg::DefaultCfg.FilterEntries;
+`endif
+
   localparam dn_cfg_t TestCfg = '{
       TmrEnable: wwk_dn_pkg::DefaultCfg.TmrEnable,
       BufChars: wwk_dn_pkg::DefaultCfg.BufChars,
       CommitDepth: wwk_dn_pkg::DefaultCfg.CommitDepth,
-      FilterEntries: wwk_dn_pkg::DefaultCfg.FilterEntries,
+      FilterEntries: TestFilterEntries,
       AgeTickCycles: 16,
       AgeMax: 16,
       PrescaleReset: wwk_dn_pkg::DefaultCfg.PrescaleReset,
