@@ -97,7 +97,7 @@ $(BUILD)/lint/format: $(FORMAT_LISTS) $(FORMAT_FILES) $(FORMAT_FLAGS)
 elab: $(addprefix $(BUILD)/elab/,$(BUILDS) $(DUAL_NET_BUILDS))
 
 # TESTS
-test: test-top test-notmr test-notc test-units test-model test-dn test-dn-notmr test-dn-model test-dn-sys synth
+test: test-top test-notmr test-notc test-units test-model test-dn test-dn-notmr test-dn-small test-dn-model test-dn-sys synth
 
 test-units: alloc-test table-test
 
