@@ -255,6 +255,7 @@ class Copy:
     node_addr: int = None
     cycle: int = None    # cycle of the end marker's transfer, or of the loss
     outcome: str = None  # "cut", "bad", "twin" or "commit"
+    judged: int = None   # cycle of the filter's verdict
     reason: str = None
 
     @property
@@ -524,6 +525,7 @@ class DnModel:
 
         verdict, evicted, parity_failed = self.filter.check(tag)
         copy.outcome = verdict
+        copy.judged = now
         if evicted:
             self.count(EVICTIONS)
         if parity_failed:
