@@ -1,9 +1,11 @@
 import cocotb
 
+from dn_agents import SourceItem
 from dn_env import BULK_DEST, DnEnv
-from dn_model import AGE_PERIOD, EOP, NODE_ADDR, SEQ_MODULO
+from dn_model import AGE_PERIOD, EOP, NODE_ADDR, SEQ_MODULO, tag_chars
 
 LEFT = 5  # packets sent through the testbench on either side of the wrap
+TRANSIT_SHORT = 8  # the old copy's transit is this many cycles under one aging period
 
 
 @cocotb.test()
@@ -57,4 +59,51 @@ async def test_bulk_keeps_aging_schedule(dut):
         await env.until(lambda: env.cycle >= step + 2 * 2 * env.config.age_tick_cycles - 10, limit=2000)
         env.inject(1, item.chars)
         await env.drain(quiet=4)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_wrap_three_periods(dut):
+    """The three-period rule on sequence numbers, at its limit. A remote node's packet n reaches this node
+    on B only after a transit just under one aging period, its EOP just before an aging step, so its
+    entry lives the longest. The node's sequence then comes round and packet n + 65,536 arrives with
+    the same tag, sent 2.5, about 3 (its verdict in the cycle of the step that frees the old entry,
+    and one cycle later) or exactly 3 maximum aging periods after packet n. Within three periods it
+    is dropped as a twin and never delivered; at three periods it is delivered once. The 65,535
+    packets in between go to other nodes and are not simulated."""
+    env = DnEnv(dut, seed=703, watchdog=20_000)
+    await env.start()
+    period = env.config.age_max * env.config.age_tick_cycles
+    node = env.model.node_addr
+    outcomes = []
+
+    for trial, case in enumerate(("2.5 periods", "verdict at the freeing step", "one cycle later", "3 periods")):
+        source = 0x91 + trial
+        old = [*tag_chars(node, source, SEQ_MODULO - 1), trial, EOP]
+        new = [*tag_chars(node, source, SEQ_MODULO - 1), trial, 0x99, EOP]
+        step = env.model.next_step() + period
+        old_eop = step - 1
+        sent = old_eop - (period - TRANSIT_SHORT)
+        freeing = step + 2 * period
+        new_eop = {"2.5 periods": sent + 5 * period // 2 + len(new),
+                   "verdict at the freeing step": freeing - 2,
+                   "one cycle later": freeing - 1,
+                   "3 periods": sent + 3 * period + len(new)}[case]
+        first = SourceItem(old)
+        again = SourceItem(new)
+        env.networks[1].schedule(first, old_eop - len(old))
+        env.networks[1].schedule(again, new_eop - len(new))
+        await env.until(lambda: again.end_cycle is not None, limit=4 * period)
+        await env.drain(quiet=8)
+        assert (first.end_cycle, again.end_cycle) == (old_eop, new_eop), "a copy was held back"
+        assert first.copy.judged == step + 1 and step in env.age_steps
+
+        delivered = sum(packet[0] == new for packet in env.host_sink.packets)
+        outcomes.append((case, new_eop - sent, again.copy.outcome, delivered))
+        env.log.info("%s: packet n + 65,536 taken %d cycles after packet n was sent, %s, delivered %d times",
+                     case, new_eop - sent, again.copy.outcome, delivered)
+        if new_eop - sent - len(new) >= 3 * period:
+            assert again.copy.outcome == "commit" and delivered == 1
+    assert [outcome[2] for outcome in outcomes] == ["twin", "twin", "commit", "commit"], outcomes
+    assert [outcome[3] for outcome in outcomes] == [0, 0, 1, 1], outcomes
     await env.finish()
