@@ -336,7 +336,7 @@ class DnModel:
         self.freed_at = {}         # tag: cycle of the aging step that freed it
 
     def release(self, cycle):
-        """The reset was released in `cycle`, which counts as the first cycle after it."""
+        """rst_ni rose in `cycle`, whose rising edge is the first the interface runs on."""
         self.released = cycle
         self.now = cycle
 
@@ -509,7 +509,9 @@ class DnModel:
             check.granted = now
             self.last_served = check.copy.net
 
-        # aging tick, every AgeTickCycles counting the release cycle as the first
+        # Ticks count the cycle in which rst_ni rose as the first, so the first tick is in the
+        # AgeTickCycles-th cycle. The quiet time then ends so that the host's first character is
+        # taken 3 x AgeMax x AgeTickCycles cycles after the release.
         if (now - self.released + 1) % self.config.age_tick_cycles == 0:
             self._age_tick(now)
 
