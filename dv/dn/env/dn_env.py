@@ -1,6 +1,7 @@
 import logging
 import os
 import random
+from dataclasses import replace
 
 import cocotb
 from cocotb.clock import Clock
@@ -27,17 +28,22 @@ RESET_CYCLES = 4
 OUTPUTS_IN_RESET = ("host_tx_ready", "host_rx_valid", "net_tx_valid", "net_rx_ready", "apb_pready", "irq")
 
 
+def with_filter_size(config):
+    """The configuration with the filter size that the small-filter build compiled in, if any."""
+    for define in os.environ.get("DV_DEFINES", "").split():
+        name, _, value = define.partition("=")
+        if name == "WWK_DN_FILTER_ENTRIES":
+            return replace(config, filter_entries=int(value))
+    return config
+
+
 def build_config():
-    """Model configuration of the harness, with TMR and the filter size as the make rules compiled it."""
+    """Model configuration of the harness, with TMR as the make rules compiled it."""
     defines = os.environ.get("DV_DEFINES")
     if defines is None:
         raise AssertionError("DV_DEFINES is not set, so the build under test is unknown; "
                              "run the tests through the make targets")
-    values = dict(define.partition("=")[::2] for define in defines.split())
-    config = {**TEST_CONFIG.__dict__, "tmr": "WWK_TMR_OFF" not in values}
-    if "WWK_DN_FILTER_ENTRIES" in values:
-        config["filter_entries"] = int(values["WWK_DN_FILTER_ENTRIES"])
-    return DnConfig(**config)
+    return DnConfig(**{**TEST_CONFIG.__dict__, "tmr": "WWK_TMR_OFF" not in defines.split()})
 
 
 class DnEnv:
@@ -57,7 +63,7 @@ class DnEnv:
         # DN_SEED other than 1 moves every test to other seeds, for exploration
         self.seed = seed + int(os.environ.get("COCOTB_RANDOM_SEED", "1")) - 1
         self.rng = random.Random(self.seed)
-        self.config = build_config()
+        self.config = with_filter_size(build_config())
         self.model = DnModel(self.config)
         self.cycle = 0
         self.watchdog = watchdog
