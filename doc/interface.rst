@@ -577,7 +577,10 @@ Quiet time
 ~~~~~~~~~~
 
 After reset the transmitter takes no host character for the quiet time, which ends at the
-3 x AgeMax-th aging tick after reset (the first tick comes AgeTickCycles cycles after reset).
+3 x AgeMax-th aging tick after reset. Counting the clock cycle in which ``rst_ni`` is released
+as the first, the aging tick is high in cycle AgeTickCycles and in every AgeTickCycles-th cycle
+after it, so the first host character can be taken 3 x AgeMax x AgeTickCycles cycles after the
+release.
 STATUS bit 4 is set during the quiet time. It covers the longest lifetime of a filter entry (two
 maximum aging periods) plus one period for a copy still in transit, so no receiver still holds a
 tag of this node from before the reset when its sequence restarts at 0. The receive side works from the first cycle after reset.

@@ -164,13 +164,10 @@ The environment checks three things against the model:
 * Receive. Every copy is judged as its receiver took it: cut, bad, or checked by the twin
   filter. The filter model holds the entries, the insertion pointer, the age bits and the
   arbitration of checks in the same cycle, and it ages on the schedule of the specification,
-  counted from the reset release. The specification does not time a verdict after its EOP,
-  and the model judges in the EOP's cycle. A verdict that an aging step within 4 cycles could
-  turn is therefore left open: its delivery may or may not come, and TWINS, DELIVERED,
-  EVICTIONS and EXPIRIES may differ from the model by the number of open verdicts (twice that
-  for EXPIRIES). Directed tests that depend on aging place their copies away from aging steps,
-  and the test_aging sweeps check the order of a verdict and a step in the same cycle without
-  the model.
+  counted from the reset release. It times every check as the specification does: asked in
+  the cycle after the EOP, granted round-robin, answered in the next cycle, after every
+  verdict and aging step before it. No verdict is left open, also next to an aging step, and
+  the counters must match the model exactly.
 * Host. Every packet the host takes must be the oldest committed packet of one network.
 
 At the end of every test the counters and IRQ_STATUS are read and compared with the model, each
@@ -203,8 +200,8 @@ test_rx           short, too long, wrong-destination and bad-source copies, EEP 
                   commit latency, the order of the host merge, the twin of an evicted
                   tag one cycle after the eviction
 test_aging        aging steps against the model's schedule for four periods, a verdict
-                  and an aging step in the same cycle (two sweeps of the EOP across the
-                  step)
+                  and an aging step in the same cycle (three sweeps of the EOP across the
+                  step, one with the twin granted a cycle late)
 test_regs         reset values, map, paddr[1:0], byte lanes, AGE_PERIOD clamping,
                   counters and interrupts, W1C by lane, irq_o one register behind
                   IRQ_STATUS and IRQ_ENABLE, a counter or interrupt clear in the cycle
@@ -216,17 +213,30 @@ test_reset        reset while the host sends, while copies arrive and while the 
                   through a reset taken in the first cycle after it
 test_random       random traffic with backpressure and reordering; with lost and cut
                   copies; with link drops; with CTRL changes, link drops and resets;
-                  with long spells of a stuck network under a short timeout
+                  with long spells of a stuck network under a short timeout; twins
+                  skewed across aging steps at AGE_PERIOD 1 to 3
 test_upset        one TMR replica flipped at a time, parity flops flipped, a replica of
                   a receiver's tag flipped as its copy arrives and around its EOP,
                   parity flips under dense twin traffic, the parity bit of a filter
                   entry flipped before its twin arrives
 test_upset_check  a replica of a receiver's tag flipped while its filter check waits for
                   the other receiver's, also to a tag the filter holds
+test_upset_filter a replica of the filter's aging count flipped in mid-period (no early
+                  expiry, DISAGREE counts it), every bit of the hit register flipped
+                  around verdicts (PARITY_ERRORS counts each flip once)
+test_entry_upset  a tag bit of a filter entry flipped to another first copy's tag: idle,
+                  while its check waits, and beside a good entry
 test_perf         throughput, latency and per-packet overhead (DN-5)
 test_wrap         the node's sequence number from 65,535 to 0 with every packet coming
                   back once (DN-2), saturation of SENT_A, SENT_B, TWINS and DELIVERED,
-                  the aging schedule after the bulk source
+                  the aging schedule after the bulk source, a reused remote tag dropped
+                  within three aging periods of its old copy and delivered at three
+test_plan         every counter saturating, both links lost with the host's end marker
+                  waiting, a reset inside the quiet time, a reset at each cycle of a
+                  register read
+test_filter_small the commit rule at FilterEntries 2, an eviction meeting a compare, a
+                  full filter holding no check, random twins in a small filter (``make
+                  test-dn-small``, part of ``make test``, simulator only)
 test_system       two interfaces through two routers, clean and with links dropping,
                   link events at the copy choice (``dv/dn/sys``)
 ================  ======================================================================
@@ -234,7 +244,25 @@ test_system       two interfaces through two routers, clean and with links dropp
 The suite runs on the simulator (``make test-dn``, and ``make test-dn-notmr`` for the build
 without TMR, both part of ``make test``) and on Verilator (``make test-dn-verilator``, part of
 ``make coverage``), which merges line and branch coverage over the runs and requires 90 % of the
-interface's lines and branches. Every test has a fixed seed and
+interface's lines and branches, with every exclusion and its reason in
+``dv/dn/coverage_waivers.txt``, and every cover point of ``dv/dn/tb/wwk_dn_cover.sv`` hit:
+
+* a commit and a twin drop on each network, twins whose EOPs are taken in the same and in
+  adjacent cycles
+* each ending of a copy on each network: EEP, link down, link-error pulse, fewer than 4
+  characters, another destination, a source out of range, more than BufChars characters
+* on transmit, a copy abandoned by the timeout on each network, a host packet with no network,
+  a copy stopped by a link loss, an invalid host header, the sequence number wrapping
+* an eviction, an expiry, a verdict in the cycle of an aging step
+* a host character waiting in the quiet time, and the first packet taken at its end
+* a reset while the host sends, while a copy comes in, with a committed packet not yet read,
+  between the two copies of a packet, in an APB access, in the quiet time, and held 8 cycles
+* the interrupt, and every counter saturating
+
+A reset is counted only when the clock ran into it at its usual period, so the reset at the
+start of every test does not count. The exclusions are line points of named property
+declarations and the branches of functions that end in ``return``, which Verilator 5.052 never
+counts. A waiver that matches no point fails the report. Every test has a fixed seed and
 a cycle watchdog. ``DN_SEED`` other than 1 moves every test to other seeds, and ``DN_TRACE=1``
 in the environment logs every verdict, aging step and host packet. In the build without TMR
 the four tests that flip a replica of a receiver's tag are skipped, because that build has no
@@ -276,18 +304,21 @@ Limits and open points
   does not find it. ``test_upset.test_filter_entry_parity`` finds the entry that holds a first
   copy's tag by name and flips its parity bit: the twin must be committed and counted once, and
   a third copy with the same tag dropped.
-* A flip of the filter's ``u_hit`` register was counted in PARITY_ERRORS in some runs and not
-  in others, while every other parity register counted each flip once. We read the
-  specification as leaving the check of an idle register open, so test_parity_upsets requires
-  only that some flip counts and that every count stops. No packet was lost or repeated.
 * Random tests can break the integrator rule on skew when a slow host lets copies queue for
-  more than an aging period (256 cycles in the test build). Such twins are then judged near
-  the step that frees their entry, and their verdicts are left open as described above.
+  more than an aging period (256 cycles in the test build). The model then predicts the
+  duplicate that the specification allows.
+* The wrap at the three-period limit is tested with a remote tag reused after its old copy's
+  longest transit. Sending 65,536 packets within three aging periods is not possible in the
+  test build (768 cycles), and at the default aging it would take about 800,000 cycles.
+* AGE_PERIOD is written by the environment only more than 4 cycles away from an aging step,
+  because the model takes a write when it is called and not in the APB setup cycle.
+* The bulk source is started with an empty filter, because the model moves its insertion
+  pointer by the packet count without seeing those verdicts.
 * A clear in the cycle of its event is tested for DELIVERED, CUT_A and IRQ_STATUS bit 5 only.
 * IRQ_STATUS bits 0 and 1 are raised only by the upset tests, and DISAGREE_0 to 2 are checked
   against one flip of one replica at a time.
-* test-dn-verilator lists the line and branch points that no test reaches (about 4 % of lines
-  and 5 % of branches of the interface's units). We have not looked them up in the RTL.
+* The small-filter build runs on the simulator only, so its runs add nothing to the coverage
+  figures.
 
 System test
 ~~~~~~~~~~~
