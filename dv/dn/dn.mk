@@ -45,11 +45,14 @@ DN_VLT_FLAGS := --cc --exe --vpi --prefix Vtop -o Vtop --top-module $(DN_TOP) \
 # FILE LIST
 # Entries of the design list are relative to the repository root, and the runs start in
 # their own folders, so the list is rewritten with absolute paths.
-$(DN_SOURCES): $(DN_FILE_LIST) $(DN_RTL) $(DN_DIR)/tb/wwk_dn_tb.sv
+# The twin filter's checker is bound into every filter instance.
+DN_CHECKERS := formal/dn_filter/wwk_dn_filter_check.sv $(DN_DIR)/tb/wwk_dn_filter_bind.sv
+
+$(DN_SOURCES): $(DN_FILE_LIST) $(DN_RTL) $(DN_DIR)/tb/wwk_dn_tb.sv $(DN_CHECKERS)
 	@mkdir -p $(@D)
 	@sed -e 's/#.*//' -e 's|//.*||' $(DN_FILE_LIST) | awk 'NF { \
 		if ($$1 ~ /^[-+\/]/) print $$0; else print "$(DN_ROOT)/" $$1 }' > $@
-	@echo "$(DN_ROOT)/$(DN_DIR)/tb/wwk_dn_tb.sv" >> $@
+	@printf '$(DN_ROOT)/%s\n' $(DN_CHECKERS) $(DN_DIR)/tb/wwk_dn_tb.sv >> $@
 
 # SIMULATOR RUNS
 dn_runs := $(foreach test,$(DN_TESTS),$(DN_BUILD)/sim/$(test)/results.xml)

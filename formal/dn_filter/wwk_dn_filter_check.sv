@@ -1,4 +1,4 @@
-// Twin filter checker: a shadow of the filter kept from its ports, and the filter's rules against it.
+// Twin filter checker: a shadow kept from the filter's ports, and the filter's rules against it.
 module wwk_dn_filter_check
   import wwk_dn_pkg::*;
 #(
@@ -271,8 +271,8 @@ module wwk_dn_filter_check
                                      && !(past_step_q && past_entry_age_q[entry]))) begin
           hit_others_kept = 1'b0;
         end
-        if (entry_valid_i[entry] && (entry_tag_i[entry] != past_entry_tag_q[entry]
-                                     || entry_age_i[entry] != (past_entry_age_q[entry] || past_step_q))) begin
+        if (entry_valid_i[entry] && (entry_tag_i[entry] != past_entry_tag_q[entry] ||
+            entry_age_i[entry] != (past_entry_age_q[entry] || past_step_q))) begin
           hit_others_kept = 1'b0;
         end
       end
@@ -294,7 +294,8 @@ module wwk_dn_filter_check
 
       // a hit frees exactly its entry
       hit_one_entry :
-      assert (!(stage_valid_q && verdict_twin) || (design_match != '0 && (design_match & (design_match - 1'b1)) == '0));
+      assert (!(stage_valid_q && verdict_twin)
+          || (design_match != '0 && (design_match & (design_match - 1'b1)) == '0));
       hit_frees_match : assert (!past_twin_q || (entry_valid_i & past_match_q) == '0);
       hit_keeps_others : assert (!past_twin_q || hit_others_kept);
 
@@ -351,6 +352,7 @@ module wwk_dn_filter_check
   end
 `endif
 `else
+  // verilog_format: off
   // one verdict per check
   one_grant_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(check_gnt_i))
@@ -375,10 +377,7 @@ module wwk_dn_filter_check
     twins_in_order_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni || stand_down)
         verdict_pair && check_gnt_i[net]
-        |=> check_gnt_i[1-net] ##1 check_rsp_i[1-net].valid
-            && check_rsp_i[1-net].twin != $past(
-        check_rsp_i[net].twin
-    ))
+        |=> check_gnt_i[1-net] ##1 check_rsp_i[1-net].valid && verdict_twin != $past(verdict_twin))
     else $error("twins asked in one cycle not judged in order as one commit and one drop");
   end
 
@@ -409,32 +408,22 @@ module wwk_dn_filter_check
   // a hit frees exactly its entry
   hit_one_entry_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || stand_down)
-      stage_valid_q && verdict_twin |-> $onehot(
-      design_match
-  ))
-  else
-    $error(
-        "twin verdict on tag %h with %0d matching entries", stage_tag_q, $countones(design_match)
-    );
+      stage_valid_q && verdict_twin |-> $onehot(design_match))
+  else $error("twin verdict on tag %h matches %0d entries", stage_tag_q, $countones(design_match));
 
   hit_frees_match_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || stand_down)
-      stage_valid_q && verdict_twin |=> (entry_valid_i & $past(
-      design_match
-  )) == '0)
+      stage_valid_q && verdict_twin |=> (entry_valid_i & $past(design_match)) == '0)
   else $error("the entry matched by a twin is still valid");
 
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_entry_sva
     hit_keeps_others_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni || stand_down)
         stage_valid_q && verdict_twin && !design_match[entry]
-        |=> entry_valid_i[entry] == $past(
-        entry_valid_i[entry] && !(step_q && entry_age_i[entry])
-    ) && (!entry_valid_i[entry] || (entry_tag_i[entry] == $past(
-        entry_tag_i[entry]
-    ) && entry_age_i[entry] == $past(
-        entry_age_i[entry] || step_q
-    ))))
+        |=> entry_valid_i[entry] == $past(entry_valid_i[entry] && !(step_q && entry_age_i[entry]))
+            && (!entry_valid_i[entry]
+                || (entry_tag_i[entry] == $past(entry_tag_i[entry])
+                    && entry_age_i[entry] == $past(entry_age_i[entry] || step_q))))
     else $error("entry %0d changed by a hit on another entry", entry);
 
     entry_as_shadow_a :
@@ -448,33 +437,22 @@ module wwk_dn_filter_check
   // twins meeting in adjacent verdicts
   twins_one_commit_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || stand_down)
-      stage_valid_q ##1 stage_valid_q && stage_tag_q == $past(
-      stage_tag_q
-  ) |-> verdict_twin != $past(
-      verdict_twin
-  ))
+      stage_valid_q ##1 stage_valid_q && stage_tag_q == $past(stage_tag_q)
+      |-> verdict_twin != $past(verdict_twin))
   else $error("adjacent checks of tag %h not one commit and one drop", stage_tag_q);
 
   twins_first_commits_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || stand_down)
-      stage_valid_q && !held ##1 stage_valid_q && stage_tag_q == $past(
-      stage_tag_q
-  ) |-> !$past(
-      verdict_twin
-  ) && verdict_twin)
+      stage_valid_q && !held ##1 stage_valid_q && stage_tag_q == $past(stage_tag_q)
+      |-> !$past(verdict_twin) && verdict_twin)
   else $error("the second of adjacent first copies of tag %h was not dropped", stage_tag_q);
 
   // verdicts, aging and events as specified
   verdict_as_specified_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || stand_down)
       stage_valid_q |-> verdict_twin == held)
-  else
-    $error(
-        "verdict on tag %h is %s, the shadow %s it",
-        stage_tag_q,
-        verdict_twin ? "twin" : "commit",
-        held ? "holds" : "does not hold"
-    );
+  else $error("verdict on tag %h is %s, the shadow %s it", stage_tag_q,
+              verdict_twin ? "twin" : "commit", held ? "holds" : "does not hold");
 
   twin_event_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || stand_down)
@@ -487,9 +465,7 @@ module wwk_dn_filter_check
 
   expired_event_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || stand_down)
-      step_q |=> expired_i == $past(
-      expire_count
-  ))
+      step_q |=> expired_i == $past(expire_count))
   else $error("expired count %0d, the shadow's step freed %0d", expired_i, $past(expire_count));
 
   no_expiry_a :
@@ -507,6 +483,7 @@ module wwk_dn_filter_check
   no_replica_error_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || stand_down) tmr_err_i == '0)
   else $error("replica disagreement without an upset");
+  // verilog_format: on
 `endif
 
 endmodule

@@ -1,10 +1,25 @@
 import os
 
+from dn_env import DnEnv
 from upsets import find_protected
 
 NO_TMR = "WWK_TMR_OFF" in os.environ.get("DV_DEFINES", "").split()
 NO_TMR_REASON = "the build without TMR has no replica to upset"
 TAG_BITS = 24
+
+
+def stand_down(dut):
+    """Stand the twin filter's checker down until the next reset, since a flip leaves its shadow behind."""
+    try:
+        scope = dut.u_dual_net.u_filter
+    except AttributeError:
+        return  # a netlist keeps no filter scope and no checker
+    scope.u_filter_check.stand_down.value = 1
+
+
+# Every flip of the upset tests is scheduled through DnEnv.at, and nothing else is.
+_schedule = DnEnv.at
+DnEnv.at = lambda env, cycle, action: _schedule(env, cycle, lambda: (stand_down(env.dut), action()))
 
 
 class TagField:

@@ -12,3 +12,6 @@ public_flat_rw -module "wwk_parity_reg" -var "parity_q"
 public_flat_rw -module "wwk_dn_filter" -var "parity_q"
 public_flat_rw -module "wwk_dn_filter" -var "source_q"
 public_flat_rw -module "wwk_dn_filter" -var "sequence_q"
+
+// the upset tests stand the twin filter's checker down at their first flip
+public_flat_rw -module "wwk_dn_filter_check" -var "stand_down"
