@@ -34,7 +34,7 @@ formal-allocator:
 	done; exit $$failed
 
 # TWIN FILTER
-FORMAL_DN_FILTER_TASKS := prove2 prove3 prove4 plain2 plain4 reach
+FORMAL_DN_FILTER_TASKS := prove2 prove3 prove4 plain2 plain3 plain4 reach
 FORMAL_DN_FILTER_SOURCES := formal/dn_filter/wwk_dn_filter.sby formal/dn_filter/wwk_dn_filter_formal.sv \
 	formal/dn_filter/wwk_dn_filter_check.sv rtl/wwk_pkg.sv rtl/wwk_dn_pkg.sv rtl/wwk_tmr_reg.sv \
 	rtl/wwk_parity_reg.sv rtl/wwk_dn_filter.sv
