@@ -654,7 +654,8 @@ freed or replaced in the cycle before its own verdict. Twins whose EOPs are take
 or in adjacent cycles are therefore judged once each, in arbitration order. The first is
 committed and the second is dropped.
 
-Every AGE_PERIOD aging ticks the filter takes an aging step. The count of ticks restarts only at
+Every AGE_PERIOD aging ticks the filter takes an aging step, in the cycle after the tick that
+completes the period. The count of ticks restarts only at
 an aging step, and a new AGE_PERIOD is used from the step after the write. Entries whose age bit is set are
 freed and EXPIRIES counts them. Every other valid entry gets its age bit. An entry therefore lives
 between one and two aging periods. A verdict and an aging step in the same cycle act in that
