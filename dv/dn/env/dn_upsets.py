@@ -1,6 +1,5 @@
 import os
 
-from dn_env import DnEnv
 from upsets import find_protected
 
 NO_TMR = "WWK_TMR_OFF" in os.environ.get("DV_DEFINES", "").split()
@@ -17,9 +16,9 @@ def stand_down(dut):
     scope.u_filter_check.stand_down.value = 1
 
 
-# Every flip of the upset tests is scheduled through DnEnv.at, and nothing else is.
-_schedule = DnEnv.at
-DnEnv.at = lambda env, cycle, action: _schedule(env, cycle, lambda: (stand_down(env.dut), action()))
+def flip_at(env, cycle, flip):
+    """Schedule a deliberate flip, standing the twin filter's checker down in the same cycle."""
+    env.at(cycle, lambda: (stand_down(env.dut), flip()))
 
 
 class TagField:

@@ -3,7 +3,7 @@ import cocotb
 from dn_agents import SourceItem
 from dn_env import DnEnv
 from dn_model import EOP, IRQ_STATUS, PARITY_ERRORS
-from dn_upsets import NO_TMR
+from dn_upsets import NO_TMR, flip_at
 
 SOURCE = 0xB4
 BASE = 0x3A00
@@ -58,7 +58,7 @@ async def test_entry_tag_upset(dut):
             env.model.filter.upset(entry, (SOURCE, sequence ^ 1))
 
         if case == "idle":
-            env.at(env.cycle + 1, flip)
+            flip_at(env, env.cycle + 1, flip)
             await env.cycles(4)
             t1 = env.inject(0, t1_chars)
         elif case == "waiting":
@@ -69,11 +69,11 @@ async def test_entry_tag_upset(dut):
             copy_at(env, 0, [*others.tag(), 9, EOP], eop)
             others.sequence += 1
             t1 = copy_at(env, 1, t1_chars, eop)
-            env.at(eop + 1, flip)
+            flip_at(env, eop + 1, flip)
         else:
             t1 = env.inject(0, t1_chars)
             await env.drain(quiet=8)
-            env.at(env.cycle + 1, flip)
+            flip_at(env, env.cycle + 1, flip)
             await env.cycles(4)
         await env.drain(quiet=8)
         if case == "waiting":

@@ -4,6 +4,7 @@ import cocotb
 from upsets import find_protected
 
 from dn_env import DnEnv
+from dn_upsets import flip_at
 from dn_model import (
     AGE_PERIOD, COUNT_MAX, COUNTERS, CTRL, DISAGREE_0, EEP, EOP, ID, ID_VALUE, IRQ_ENABLE, NETS, NODE_ADDR,
     PARITY_ERRORS, REGISTER_NAMES, STATUS, TIMEOUT_LIMIT, TIMEOUT_PRESCALE,
@@ -93,7 +94,7 @@ async def fault_counters(env, rng):
     for index, register in enumerate(registers):
         replica = index % 3
         bit = rng.randrange(register.width)
-        env.at(env.cycle + 1, lambda register=register, replica=replica, bit=bit: register.flip(replica, bit))
+        flip_at(env, env.cycle + 1, lambda register=register, replica=replica, bit=bit: register.flip(replica, bit))
         env.model.count(DISAGREE_0 + 4 * replica)
         await env.cycles(8)
 
@@ -116,7 +117,7 @@ async def fault_counters(env, rng):
 
 async def flip_parity(env, rng, register):
     bit = rng.randrange(register.bits)
-    env.at(env.cycle + 1, lambda: register.flip(bit))
+    flip_at(env, env.cycle + 1, lambda: register.flip(bit))
     await env.cycles(SETTLE)
 
 

@@ -3,7 +3,7 @@ from upsets import protected_at
 
 from dn_env import DnEnv
 from dn_model import DISAGREE_0, EOP, EXPIRIES, IRQ_STATUS, PARITY_ERRORS
-from dn_upsets import NO_TMR, NO_TMR_REASON
+from dn_upsets import NO_TMR, NO_TMR_REASON, flip_at
 
 COUNT_DELAY = 4  # cycles from a flip to its count in the registers
 HELD = 6         # single-network packets aged in each period
@@ -56,7 +56,7 @@ async def test_aging_count_upset(dut):
             count.flip(replica, bit)
             flips.append((env.cycle, value, bit))
 
-        env.at(env.cycle + 1, flip)
+        flip_at(env, env.cycle + 1, flip)
         env.model.count(DISAGREE_0 + 4 * replica)
 
         # twins of the aged entries, judged before the step that frees them, and other traffic
@@ -108,7 +108,7 @@ async def test_hit_upset(dut):
         before = await env.read(PARITY_ERRORS, check=False)
         item = remote.packet(body, nets=(1,), sequence=sequence)[1]
         eop = env.cycle + 1 + len(item.chars)  # scheduled for the next cycle, one character a cycle
-        env.at(eop + offset, lambda bit=bit: hit.flip(bit))
+        flip_at(env, eop + offset, lambda bit=bit: hit.flip(bit))
         await env.drain(quiet=8)
         after = await env.read(PARITY_ERRORS, check=False)
         assert item.end_cycle == eop, f"EOP in cycle {item.end_cycle}, planned for {eop}"
