@@ -149,6 +149,7 @@ def main():
     parser = argparse.ArgumentParser(description="Sign-off checks on the reports of the layout flow")
     parser.add_argument("--reports", type=Path, required=True, help="the flow's reports folder")
     parser.add_argument("--logs", type=Path, required=True, help="the flow's logs folder")
+    parser.add_argument("--macros", type=int, required=True, help="RAM macros the block must hold")
     parser.add_argument("--out", type=Path)
     args = parser.parse_args()
     if args.out:
@@ -206,7 +207,10 @@ def main():
     cells = int(finish["finish__design__instance__count__stdcell"])
     taps = int(finish["finish__design__instance__count__class:tap_cell"])
     out.append(f"{'Standard cells, fill excluded':<30}{cells} ({taps} taps)")
-    out.append(f"{'Macros':<30}{int(finish['finish__design__instance__count__macros'])}")
+    macros = int(finish["finish__design__instance__count__macros"])
+    out.append(f"{'Macros':<30}{macros} (expected {args.macros})")
+    if macros != args.macros:
+        failed.append(f"{macros} macros placed, {args.macros} expected")
     out.append(f"{'Cell area':<30}{finish['finish__design__instance__area']:.1f} um2 "
                f"({finish['finish__design__instance__area__stdcell']:.1f} standard cells)")
     out.append(f"{'Core area':<30}{finish['finish__design__core__area']:.1f} um2, "

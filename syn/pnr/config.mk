@@ -1,10 +1,16 @@
-export DESIGN_NAME = wwk_router
-export DESIGN_NICKNAME = wwk_router
+# BLOCK
+# The calling make names the block's top and constraints.
+ifeq ($(and $(PNR_TOP),$(PNR_SDC)),)
+$(error PNR_TOP and PNR_SDC must name the block's top and constraints)
+endif
+
+export DESIGN_NAME = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_TOP)
 export PLATFORM = asap7
 
-export SDC_FILE = $(abspath $(dir $(DESIGN_CONFIG))../wwk_router.sdc)
+export SDC_FILE = $(PNR_SDC)
 
-# ROUTING TABLE MACRO
+# RAM MACROS
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
 export MACRO_PLACE_HALO = 2 2
