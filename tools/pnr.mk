@@ -1,5 +1,7 @@
 # SETTINGS
 PNR_DIR ?= build-pnr
+PNR_DN_DIR ?= build-pnr-dn
+PNR_BLOCKS ?= router dn
 PNR_CORES ?= 4
 PNR_CONFIG := syn/pnr/config.mk
 PNR_HOOKS := syn/pnr/final_reports.tcl
@@ -7,17 +9,48 @@ LAYOUT_EXE ?= $(shell command -v laypnr)
 EQUIV ?= eqcheck
 EQUIV_BUDGET ?= 3600
 
+# BLOCKS
+# Each block has its own folder, and its targets end in its suffix (pnr-layout-dn).
+PNR_ALL := router dn
+PNR_DIR_router = $(PNR_DIR)
+PNR_DIR_dn = $(PNR_DN_DIR)
+PNR_SUFFIX_router :=
+PNR_SUFFIX_dn := -dn
+PNR_TOP_router := $(TOP)
+PNR_TOP_dn := $(DUAL_NET_TOP)
+PNR_LIST_router := $(RTL_F)
+PNR_LIST_dn := $(DUAL_NET_F)
+PNR_FILES_router := $(RTL_FILES)
+PNR_FILES_dn := $(DUAL_NET_FILES)
+PNR_SDC_router := $(SYNTH_SDC)
+PNR_SDC_dn := $(SYNTH_DN_SDC)
+PNR_MACROS_router := 1
+PNR_MACROS_dn := 2
+
+# Block of a path inside a block's folder, and that block's files
+pnr_block = $(strip $(foreach block,$(PNR_ALL),$(if $(filter $(PNR_DIR_$(block))/%,$(1)),$(block))))
+pnr_base = $(PNR_DIR_$(1))/flow/$(2)/asap7/$(PNR_TOP_$(1))/base
+pnr_routed = $(call pnr_base,$(1),results)/6_final.v
+
+# Every file target inside a block's folder knows its block.
+$(foreach block,$(PNR_ALL),$(eval $(PNR_DIR_$(block))/%: PNR_BLOCK := $(block)))
+pnr_folder = $(PNR_DIR_$(PNR_BLOCK))
+
+pnr_unknown := $(filter-out $(PNR_ALL),$(PNR_BLOCKS))
+ifneq ($(pnr_unknown),)
+$(error PNR_BLOCKS names $(pnr_unknown), not one of $(PNR_ALL))
+endif
+
+PNR_SNAPSHOTS := $(foreach block,$(PNR_ALL),$(PNR_DIR_$(block))/rtl/files.f)
+PNR_NETLISTS := $(foreach block,$(PNR_ALL),$(PNR_DIR_$(block))/syn/netlist.v)
+PNR_ROUTED_ALL := $(foreach block,$(PNR_ALL),$(call pnr_routed,$(block)))
+PNR_LAYOUT_REPORTS := $(foreach block,$(PNR_ALL),$(PNR_DIR_$(block))/layout.txt)
+PNR_VERDICTS := $(foreach block,$(PNR_ALL),$(PNR_DIR_$(block))/equiv/verdict.txt)
+
+# The router's names, which its gate-level tests read
 PNR_RTL_DIR := $(PNR_DIR)/rtl
-PNR_RTL_F := $(PNR_RTL_DIR)/files.f
-PNR_SYNTH_DIR := $(PNR_DIR)/syn
-PNR_FLOW_DIR := $(PNR_DIR)/flow
-PNR_EQUIV_DIR := $(PNR_DIR)/equiv
+PNR_NETLIST := $(PNR_DIR)/syn/netlist.v
 PNR_GL_DIR := $(PNR_DIR)/gl
-PNR_NETLIST := $(PNR_SYNTH_DIR)/netlist.v
-PNR_RESULTS = $(PNR_FLOW_DIR)/results/asap7/$(TOP)/base
-PNR_REPORTS = $(PNR_FLOW_DIR)/reports/asap7/$(TOP)/base
-PNR_LOGS = $(PNR_FLOW_DIR)/logs/asap7/$(TOP)/base
-PNR_ROUTED = $(PNR_RESULTS)/6_final.v
 
 # Gate-level runs: the kit's RVT cell models, empty models of the physical cells, and a
 # behavioral model of the RAM macro
@@ -26,69 +59,86 @@ GL_CELL_MODELS = $(sort $(wildcard $(GL_CELL_DIR)/*_RVT_*.v)) $(GL_CELL_DIR)/emp
 GL_TESTS := test_path test_gl_reset
 GL_SIM_OPTS = --timescale-override 1ns/1ps -nospecify --threads $(PNR_CORES)
 
-.PHONY: pnr pnr-layout pnr-equiv pnr-gl
+.PHONY: pnr pnr-force pnr-gl $(foreach block,$(PNR_ALL),pnr-layout$(PNR_SUFFIX_$(block)) pnr-equiv$(PNR_SUFFIX_$(block)))
+
+$(foreach block,$(PNR_ALL),$(eval pnr-layout$(PNR_SUFFIX_$(block)): $(PNR_DIR_$(block))/layout.txt))
+$(foreach block,$(PNR_ALL),$(eval pnr-equiv$(PNR_SUFFIX_$(block)): $(PNR_DIR_$(block))/equiv/verdict.txt))
 
 # LAYOUT SIGN-OFF
-# Each step runs even where another fails, so that one run gives every figure.
+# The blocks run one after the other, to stay within PNR_CORES. Within a block every step runs
+# even where another fails, so that one run gives every figure.
 pnr:
-	@rm -f $(PNR_DIR)/layout.txt $(PNR_EQUIV_DIR)/verdict.txt $(PNR_GL_DIR)/results.txt
-	@status=0; $(MAKE) --no-print-directory -k -j 2 pnr-layout pnr-equiv pnr-gl || status=1; \
-	  echo; echo "== layout"; cat $(PNR_DIR)/layout.txt 2>/dev/null || echo "no layout report"; \
-	  echo "== equivalence"; cat $(PNR_EQUIV_DIR)/verdict.txt 2>/dev/null || echo "no equivalence verdict"; \
-	  echo "== gate level"; cat $(PNR_GL_DIR)/results.txt 2>/dev/null || echo "no gate-level results"; \
-	  exit $$status
+	@rm -f $(foreach block,$(PNR_BLOCKS),$(PNR_DIR_$(block))/layout.txt \
+	  $(PNR_DIR_$(block))/equiv/verdict.txt $(PNR_DIR_$(block))/gl/results.txt)
+	@status=0; \
+	$(foreach block,$(PNR_BLOCKS),start=$$(date +%s); \
+	  $(MAKE) --no-print-directory -k -j 2 $(addsuffix $(PNR_SUFFIX_$(block)),pnr-layout pnr-equiv pnr-gl) \
+	  || status=1; seconds=$$(( $$(date +%s) - start )); mkdir -p $(PNR_DIR_$(block)); \
+	  echo "run time $$(( seconds / 60 )) min $$(( seconds % 60 )) s on $(PNR_CORES) cores" > $(PNR_DIR_$(block))/time.txt;) \
+	$(foreach block,$(PNR_BLOCKS),echo; echo "==== $(PNR_TOP_$(block)) in $(PNR_DIR_$(block))"; \
+	  cat $(PNR_DIR_$(block))/time.txt; \
+	  echo "== layout"; cat $(PNR_DIR_$(block))/layout.txt 2>/dev/null || echo "no layout report"; \
+	  echo "== equivalence"; cat $(PNR_DIR_$(block))/equiv/verdict.txt 2>/dev/null || echo "no equivalence verdict"; \
+	  echo "== gate level"; cat $(PNR_DIR_$(block))/gl/results.txt 2>/dev/null || echo "no gate-level results";) \
+	exit $$status
 
 # RTL SNAPSHOT
 # Synthesis, the reference of the equivalence check and the gate-level bench read one copy of
 # the RTL, so that edits during a run cannot pair a netlist with other sources.
-$(PNR_RTL_F): $(RTL_F) $(RTL_FILES)
+$(PNR_SNAPSHOTS): %/rtl/files.f: $$(PNR_LIST_$$(call pnr_block,$$@)) $$(PNR_FILES_$$(call pnr_block,$$@))
 	@rm -rf $(@D) && mkdir -p $(@D)
-	@cp $(RTL_FILES) $(@D)/
-	@printf '%s\n' $(addprefix $(@D)/,$(notdir $(RTL_FILES))) > $@
+	@cp $(PNR_FILES_$(PNR_BLOCK)) $(@D)/
+	@printf '%s\n' $(addprefix $(@D)/,$(notdir $(PNR_FILES_$(PNR_BLOCK)))) > $@
 	@{ git log -1 --format='%h %s' && git diff --stat -- rtl \
-	  && echo "snapshot sha256 $$(cat $$(cat $@) | sha256sum | cut -c1-16)"; } > $(PNR_DIR)/tree.txt 2>&1 || true
-	@cat $(PNR_DIR)/tree.txt
+	  && echo "snapshot sha256 $$(cat $$(cat $@) | sha256sum | cut -c1-16)"; } > $*/tree.txt 2>&1 || true
+	@cat $*/tree.txt
 
 # SYNTHESIS FOR LAYOUT
 # The stages guide the equivalence check. The log is searched for SDC messages, because a
 # constraint that fails or matches nothing is only a warning (SDC-002).
-$(PNR_NETLIST): $(PNR_RTL_F) $(SYNTH_INPUTS)
+$(PNR_NETLISTS): %/syn/netlist.v: %/rtl/files.f $$(PNR_SDC_$$(call pnr_block,$$@)) $(SYNTH_LIBS)
 	@rm -rf $(@D) && mkdir -p $(@D)
-	$(SYNTH) --top $(TOP) $(addprefix --lib ,$(SYNTH_LIBS)) $(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)') \
-	  --sdc $(SYNTH_SDC) --same-polarity --reset rst_ni --threads $(PNR_CORES) --stages $(@D)/stages \
-	  --stat $(@D)/cells.txt -o $(@D)/synth.v -D SYNTHESIS -f $(PNR_RTL_F) > $(@D)/synth.log 2>&1 \
+	$(SYNTH) --top $(PNR_TOP_$(PNR_BLOCK)) $(addprefix --lib ,$(SYNTH_LIBS)) \
+	  $(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)') --sdc $(PNR_SDC_$(PNR_BLOCK)) \
+	  --same-polarity --reset rst_ni --threads $(PNR_CORES) --stages $(@D)/stages \
+	  --stat $(@D)/cells.txt -o $(@D)/synth.v -D SYNTHESIS -f $< > $(@D)/synth.log 2>&1 \
 	  || { tail -n 40 $(@D)/synth.log; exit 1; }
 	@if grep '\[SDC-' $(@D)/synth.log; then exit 1; fi
 	@mv $(@D)/synth.v $@
 
 # PLACE AND ROUTE
-# The stock flow runs in its own make, without this make's flags and variables.
-$(PNR_ROUTED): $(PNR_NETLIST) $(PNR_CONFIG) $(PNR_HOOKS) $(SYNTH_SDC)
+# The stock flow runs in its own make, without this make's flags and variables. The block's
+# top and constraints reach the configuration as PNR_TOP and PNR_SDC.
+$(PNR_ROUTED_ALL): $$(PNR_DIR_$$(call pnr_block,$$@))/syn/netlist.v $(PNR_CONFIG) $(PNR_HOOKS) \
+  $$(PNR_SDC_$$(call pnr_block,$$@))
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "no OpenROAD-flow-scripts at FLOW_HOME='$(FLOW_HOME)'"; exit 1; }
 	@test -x "$(LAYOUT_EXE)" || { echo "no router tool at LAYOUT_EXE='$(LAYOUT_EXE)'"; exit 1; }
-	@rm -rf $(PNR_FLOW_DIR) && mkdir -p $(PNR_FLOW_DIR)
-	@echo "layout of $(TOP) on $(PNR_CORES) cores, log in $(PNR_FLOW_DIR)/flow.log"
-	cd $(PNR_FLOW_DIR) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(PNR_FLOW_DIR)) \
-	  OPENROAD_EXE=$(LAYOUT_EXE) SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) NUM_CORES=$(PNR_CORES) \
-	  finish > flow.log 2>&1 || { tail -n 40 flow.log; exit 1; }
+	@rm -rf $(pnr_folder)/flow && mkdir -p $(pnr_folder)/flow
+	@echo "layout of $(PNR_TOP_$(PNR_BLOCK)) on $(PNR_CORES) cores, log in $(pnr_folder)/flow/flow.log"
+	cd $(pnr_folder)/flow && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(pnr_folder)/flow) \
+	  PNR_TOP=$(PNR_TOP_$(PNR_BLOCK)) PNR_SDC=$(abspath $(PNR_SDC_$(PNR_BLOCK))) \
+	  OPENROAD_EXE=$(LAYOUT_EXE) SYNTH_NETLIST_FILES=$(abspath $<) \
+	  NUM_CORES=$(PNR_CORES) finish > flow.log 2>&1 || { tail -n 40 flow.log; exit 1; }
 
-pnr-layout: $(PNR_ROUTED)
-	$(PYTHON) syn/pnr/check.py --reports $(PNR_REPORTS) --logs $(PNR_LOGS) --out $(PNR_DIR)/layout.txt
+# REPORT CHECKS
+$(PNR_LAYOUT_REPORTS): %/layout.txt: $$(call pnr_routed,$$(call pnr_block,$$@)) syn/pnr/check.py pnr-force
+	$(PYTHON) syn/pnr/check.py --reports $(call pnr_base,$(PNR_BLOCK),reports) \
+	  --logs $(call pnr_base,$(PNR_BLOCK),logs) --macros $(PNR_MACROS_$(PNR_BLOCK)) --out $@
 
 # EQUIVALENCE OF THE ROUTED NETLIST
 # The checker refuses inputs in its working folder and paths through links, so the reference,
 # netlist and stages are copied one folder below it.
-pnr-equiv: $(PNR_ROUTED)
-	@rm -rf $(PNR_EQUIV_DIR) && mkdir -p $(PNR_EQUIV_DIR)/in
-	$(SYNTH) ref --top $(TOP) $(addprefix --lib ,$(SYNTH_LIBS)) -o $(PNR_EQUIV_DIR)/in/ref.v \
-	  --findings $(PNR_EQUIV_DIR)/findings.txt -D SYNTHESIS -f $(PNR_RTL_F) > $(PNR_EQUIV_DIR)/ref.log 2>&1 \
-	  || { tail -n 40 $(PNR_EQUIV_DIR)/ref.log; exit 1; }
-	@cp $(PNR_ROUTED) $(PNR_EQUIV_DIR)/in/routed.v
-	@cp -r $(PNR_SYNTH_DIR)/stages $(PNR_EQUIV_DIR)/in/stages
+$(PNR_VERDICTS): %/equiv/verdict.txt: $$(call pnr_routed,$$(call pnr_block,$$@)) pnr-force
+	@rm -rf $(@D) && mkdir -p $(@D)/in
+	$(SYNTH) ref --top $(PNR_TOP_$(PNR_BLOCK)) $(addprefix --lib ,$(SYNTH_LIBS)) -o $(@D)/in/ref.v \
+	  --findings $(@D)/findings.txt -D SYNTHESIS -f $*/rtl/files.f > $(@D)/ref.log 2>&1 \
+	  || { tail -n 40 $(@D)/ref.log; exit 1; }
+	@cp $< $(@D)/in/routed.v
+	@cp -r $*/syn/stages $(@D)/in/stages
 	@{ echo "input_paths: ['in/ref.v', 'in/routed.v']"; \
-	  echo "verilog_design1_top: '$(TOP)'"; \
-	  echo "verilog_design2_top: '$(TOP)'"; \
+	  echo "verilog_design1_top: '$(PNR_TOP_$(PNR_BLOCK))'"; \
+	  echo "verilog_design2_top: '$(PNR_TOP_$(PNR_BLOCK))'"; \
 	  libs=; for lib in $(abspath $(SYNTH_LIBS)); do libs="$$libs$${libs:+, }'$$lib'"; done; \
 	  echo "liberty_files: [$$libs]"; \
 	  echo "mode: replace"; \
@@ -99,13 +149,13 @@ pnr-equiv: $(PNR_ROUTED)
 	  echo "threads: $(PNR_CORES)"; \
 	  echo "budget_wall_s: $(EQUIV_BUDGET)"; \
 	  echo "report_json: 'report.json'"; \
-	  echo "log_file: 'equiv.log'"; } > $(PNR_EQUIV_DIR)/job.yaml
-	@cd $(PNR_EQUIV_DIR) && $(EQUIV) --config job.yaml > run.log 2>&1; status=$$?; \
+	  echo "log_file: 'equiv.log'"; } > $(@D)/job.yaml
+	@cd $(@D) && $(EQUIV) --config job.yaml > run.log 2>&1; status=$$?; \
 	  verdict=$$(grep -o 'Verdict: [A-Z-]* (exit [0-9]*)' run.log | tail -n 1); \
 	  echo "routed netlist against the RTL: exit $$status, $${verdict:-no verdict}" > verdict.txt; \
 	  cat verdict.txt; test $$status -eq 0
 
-# GATE-LEVEL TESTS
+# GATE-LEVEL TESTS OF THE ROUTER
 # The synthesized netlist of the default build runs from unknown flops: no two-state start.
 $(PNR_GL_DIR)/sources.f: $(PNR_NETLIST) dv/gl/fakeram7_256x32.sv dv/tb/wwk_tb.sv
 	@mkdir -p $(@D)
