@@ -176,7 +176,6 @@ pnr-gl: $(PNR_GL_DIR)/sources.f
 # GATE-LEVEL TESTS OF THE INTERFACE
 # The interface's netlist holds the default configuration, so the harness instantiates it
 # without parameters under WWK_DN_NETLIST, and the environment then models the default build.
-PNR_DN_DIR ?= build-pnr-dn
 GL_DN_DIR = $(PNR_DN_DIR)/gl
 GL_DN_RTL_DIR = $(PNR_DN_DIR)/rtl
 GL_DN_NETLIST = $(PNR_DN_DIR)/syn/netlist.v
