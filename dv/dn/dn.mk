@@ -36,6 +36,8 @@ dn_env = PYTHONPATH=$(DN_ROOT)/$(DN_DIR)/env:$(DN_ROOT)/$(DN_DIR)/model:$(DN_ROO
 	PYGPI_PYTHON_BIN=$(DN_PYTHON_BIN) GPI_USERS='$(DN_LIBPYTHON);$(DN_PYGPI)'
 
 # VERILATOR
+# The interface's own units and the router's wrappers that it instantiates are measured.
+DN_COVERED := 'wwk_dn_*' wwk_dual_net.sv wwk_tmr_reg.sv wwk_parity_reg.sv wwk_sram_sp.sv
 DN_VLT_DIR := $(DN_BUILD)/verilator
 DN_VLT_CONFIG := $(DN_DIR)/tb/wwk_dn_tb.vlt
 DN_VLT_FLAGS := --cc --exe --vpi --prefix Vtop -o Vtop --top-module $(DN_TOP) \
@@ -102,7 +104,7 @@ test-dn-verilator: $(DN_VLT_DIR)/obj/Vtop
 		echo "Verilator runs took $$(( $$(date +%s) - $$start )) s"
 	@verilator_coverage --write $(DN_VLT_DIR)/coverage.dat $(DN_VLT_DIR)/run/*/coverage.dat \
 		> $(DN_VLT_DIR)/coverage.log 2>&1 || (cat $(DN_VLT_DIR)/coverage.log; exit 1)
-	@$(PYTHON) $(DN_DIR)/dn_coverage.py $(DN_VLT_DIR)/coverage.dat
+	@$(PYTHON) dv/coverage.py $(DN_VLT_DIR)/coverage.dat --waivers $(DN_DIR)/coverage_waivers.txt --files $(DN_COVERED)
 	@$(PYTHON) dv/results.py --known $(DN_DIR)/known_failures.txt $(foreach test,$(DN_TESTS),$(DN_VLT_DIR)/run/$(test))
 
 # BUILD VARIANTS
