@@ -212,13 +212,19 @@ module wwk_dn_cover
   logic [OccupancyW-1:0] occupancy_q;
   logic [ OccupancyW:0]  occupancy_next;
   logic [AgePeriodW-1:0] age_ticks_q;
+  logic [AgePeriodW-1:0] age_ticks_base;
   logic [AgePeriodW-1:0] age_period_q;
-  logic                  age_step;
+  logic [AgePeriodW-1:0] age_period_now;
+  logic                  age_step;  // the filter's aging step, a cycle after the completing tick
+  logic                  age_due;
 
   assign verdict = check_rsp[0].valid || check_rsp[1].valid;
   assign verdict_twin = (check_rsp[0].valid && check_rsp[0].twin)
       || (check_rsp[1].valid && check_rsp[1].twin);
-  assign age_step = ctrl.age_tick && age_ticks_q + 1'b1 >= age_period_q;
+  // The tick count and the period restart at the step, which reads AGE_PERIOD as it stands then.
+  assign age_ticks_base = age_step ? '0 : age_ticks_q;
+  assign age_period_now = age_step ? ctrl.age_period : age_period_q;
+  assign age_due = ctrl.age_tick && age_ticks_base + 1'b1 >= age_period_now;
 
   always_comb begin
     occupancy_next = {1'b0, occupancy_q};
@@ -242,14 +248,12 @@ module wwk_dn_cover
       occupancy_q  <= '0;
       age_ticks_q  <= '0;
       age_period_q <= AgePeriodW'(Cfg.AgeMax);
+      age_step     <= 1'b0;
     end else begin
       occupancy_q <= occupancy_next[OccupancyW-1:0];
-      if (age_step) begin
-        age_ticks_q  <= '0;
-        age_period_q <= ctrl.age_period;
-      end else if (ctrl.age_tick) begin
-        age_ticks_q <= age_ticks_q + 1'b1;
-      end
+      age_ticks_q  <= age_ticks_base + AgePeriodW'(ctrl.age_tick);
+      age_period_q <= age_period_now;
+      age_step     <= age_due;
     end
   end
 
