@@ -16,9 +16,13 @@ def stand_down(dut):
     scope.u_filter_check.stand_down.value = 1
 
 
-def flip_at(env, cycle, flip):
-    """Schedule a deliberate flip, standing the twin filter's checker down in the same cycle."""
-    env.at(cycle, lambda: (stand_down(env.dut), flip()))
+def flip_at(env, cycle, target, flip):
+    """Schedule a deliberate flip of the register named `target`. A flip inside the twin filter
+    stands its checker down in the same cycle, and a flip elsewhere leaves the checker live."""
+    if "u_filter" in target.split("."):
+        env.at(cycle, lambda: (stand_down(env.dut), flip()))
+    else:
+        env.at(cycle, flip)
 
 
 class TagField:

@@ -58,7 +58,7 @@ async def test_entry_tag_upset(dut):
             env.model.filter.upset(entry, (SOURCE, sequence ^ 1))
 
         if case == "idle":
-            flip_at(env, env.cycle + 1, flip)
+            flip_at(env, env.cycle + 1, "u_filter", flip)
             await env.cycles(4)
             t1 = env.inject(0, t1_chars)
         elif case == "waiting":
@@ -69,11 +69,11 @@ async def test_entry_tag_upset(dut):
             copy_at(env, 0, [*others.tag(), 9, EOP], eop)
             others.sequence += 1
             t1 = copy_at(env, 1, t1_chars, eop)
-            flip_at(env, eop + 1, flip)
+            flip_at(env, eop + 1, "u_filter", flip)
         else:
             t1 = env.inject(0, t1_chars)
             await env.drain(quiet=8)
-            flip_at(env, env.cycle + 1, flip)
+            flip_at(env, env.cycle + 1, "u_filter", flip)
             await env.cycles(4)
         await env.drain(quiet=8)
         if case == "waiting":

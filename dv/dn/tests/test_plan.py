@@ -94,7 +94,7 @@ async def fault_counters(env, rng):
     for index, register in enumerate(registers):
         replica = index % 3
         bit = rng.randrange(register.width)
-        flip_at(env, env.cycle + 1, lambda register=register, replica=replica, bit=bit: register.flip(replica, bit))
+        flip_at(env, env.cycle + 1, register.name, lambda register=register, replica=replica, bit=bit: register.flip(replica, bit))
         env.model.count(DISAGREE_0 + 4 * replica)
         await env.cycles(8)
 
@@ -117,7 +117,7 @@ async def fault_counters(env, rng):
 
 async def flip_parity(env, rng, register):
     bit = rng.randrange(register.bits)
-    flip_at(env, env.cycle + 1, lambda: register.flip(bit))
+    flip_at(env, env.cycle + 1, register.name, lambda: register.flip(bit))
     await env.cycles(SETTLE)
 
 

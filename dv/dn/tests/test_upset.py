@@ -45,7 +45,7 @@ async def test_tmr_upsets(dut):
             await traffic(env, rng, 3)
         replica = index % 3
         bit = rng.randrange(register.width)
-        flip_at(env, env.cycle + 1, lambda register=register, replica=replica, bit=bit: register.flip(replica, bit))
+        flip_at(env, env.cycle + 1, register.name, lambda register=register, replica=replica, bit=bit: register.flip(replica, bit))
         env.model.count(DISAGREE_0 + 4 * replica)
         await env.cycles(COUNT_DELAY)
         await env.read(DISAGREE_0 + 4 * replica)
@@ -78,7 +78,7 @@ async def test_parity_upsets(dut):
             await traffic(env, rng, 3)
         before = await env.read(PARITY_ERRORS, check=False)
         bit = rng.randrange(register.bits)
-        flip_at(env, env.cycle + 1, lambda register=register, bit=bit: register.flip(bit))
+        flip_at(env, env.cycle + 1, register.name, lambda register=register, bit=bit: register.flip(bit))
         await env.cycles(SETTLE)
         after = await env.read(PARITY_ERRORS, check=False)
         await env.cycles(SETTLE)
@@ -114,7 +114,7 @@ async def test_tag_upset(dut):
         await env.until(lambda: len(item.cycles) > 40, limit=500)
         tag = find_tag(dut, net, 0xA5 << 16 | (base + 1))
         for replica in range(3):
-            flip_at(env, env.cycle + 1 + 3 * replica, lambda replica=replica: tag.flip(replica, 0))
+            flip_at(env, env.cycle + 1 + 3 * replica, tag.name, lambda replica=replica: tag.flip(replica, 0))
             env.model.count(DISAGREE_0 + 4 * replica)
         await env.drain(quiet=8)
         delivered = [chars for chars, *_ in env.host_sink.packets if chars[:4] == item.chars[:4]]
@@ -153,7 +153,7 @@ async def test_upsets_under_twins(dut):
         await env.cycles(rng.randint(20, 60))
         register = rng.choice(targets)
         bit = rng.randrange(register.bits)
-        flip_at(env, env.cycle + 1, lambda register=register, bit=bit: register.flip(bit))
+        flip_at(env, env.cycle + 1, register.name, lambda register=register, bit=bit: register.flip(bit))
         flips += 1
     await env.drain(quiet=16)
 
@@ -191,7 +191,7 @@ async def test_tag_upset_at_check(dut):
         await env.until(lambda: len(item.cycles) >= 6, limit=100)
         tag = find_tag(dut, net, 0xA6 << 16 | (base + 1))
         replica = trial % 3
-        flip_at(env, eop + offset, lambda tag=tag, replica=replica: tag.flip(replica, 0))
+        flip_at(env, eop + offset, tag.name, lambda tag=tag, replica=replica: tag.flip(replica, 0))
         await env.drain(quiet=8)
         assert item.end_cycle == eop, f"EOP in cycle {item.end_cycle}, planned for {eop}"
         delivered = [chars for chars, *_ in env.host_sink.packets if chars[:4] == item.chars[:4]]
@@ -243,7 +243,7 @@ async def test_filter_entry_parity(dut):
         def flip(entry=entry, parity=parity):
             parity.value = int(parity.value) ^ (1 << entry)
 
-        flip_at(env, env.cycle + 1, flip)
+        flip_at(env, env.cycle + 1, "u_filter", flip)
         await env.cycles(2)
         before = await env.read(PARITY_ERRORS, check=False)
         remote.packet(body, nets=(1,), sequence=sequence)

@@ -29,7 +29,7 @@ async def test_tag_upset_while_check_waits(dut):
         await env.until(lambda: len(items[net].cycles) >= 6, limit=100)
         tag = find_tag(dut, net, 52 << 16 | (base + 1 + net))
         replica = trial % 3
-        flip_at(env, eop + offset, lambda tag=tag, replica=replica: tag.flip(replica, 0))
+        flip_at(env, eop + offset, tag.name, lambda tag=tag, replica=replica: tag.flip(replica, 0))
         disagree.append(replica)
         await env.drain(quiet=8)
         assert [item.end_cycle for item in items] == [eop, eop], [item.end_cycle for item in items]
@@ -67,7 +67,7 @@ async def test_tag_upset_to_held_tag(dut):
         eop = env.cycle + 1 + len(victim.chars)
         await env.until(lambda: len(victim.cycles) >= 6, limit=100)
         tag = find_tag(dut, 1, 53 << 16 | (held + 1))
-        flip_at(env, eop + offset, lambda tag=tag, replica=trial % 3: tag.flip(replica, 0))
+        flip_at(env, eop + offset, tag.name, lambda tag=tag, replica=trial % 3: tag.flip(replica, 0))
         await env.drain(quiet=8)
         assert first.end_cycle == victim.end_cycle == eop, (first.end_cycle, victim.end_cycle, eop)
         count = sum(chars[:4] == victim.chars[:4] for chars, *_ in env.host_sink.packets)

@@ -56,7 +56,7 @@ async def test_aging_count_upset(dut):
             count.flip(replica, bit)
             flips.append((env.cycle, value, bit))
 
-        flip_at(env, env.cycle + 1, flip)
+        flip_at(env, env.cycle + 1, count.name, flip)
         env.model.count(DISAGREE_0 + 4 * replica)
 
         # twins of the aged entries, judged before the step that frees them, and other traffic
@@ -108,7 +108,7 @@ async def test_hit_upset(dut):
         before = await env.read(PARITY_ERRORS, check=False)
         item = remote.packet(body, nets=(1,), sequence=sequence)[1]
         eop = env.cycle + 1 + len(item.chars)  # scheduled for the next cycle, one character a cycle
-        flip_at(env, eop + offset, lambda bit=bit: hit.flip(bit))
+        flip_at(env, eop + offset, hit.name, lambda bit=bit: hit.flip(bit))
         await env.drain(quiet=8)
         after = await env.read(PARITY_ERRORS, check=False)
         assert item.end_cycle == eop, f"EOP in cycle {item.end_cycle}, planned for {eop}"
