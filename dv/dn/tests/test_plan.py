@@ -242,7 +242,7 @@ async def test_reset_in_quiet_time(dut):
         wait = item.first_cycle - released
         env.log.info("reset %d cycles into the quiet time: first host character taken %d cycles after the release",
                      offset, wait)
-        assert quiet - 2 <= wait <= quiet + 2, f"first host character taken {wait} cycles after the release"
+        assert wait == quiet, f"first host character taken {wait} cycles after the release, not {quiet}"
         await env.drain()
         assert [sink.copies[-1].chars[2:4] for sink in env.sinks] == [[0, 0], [0, 0]]
         await env.reset(4)
