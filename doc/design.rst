@@ -427,13 +427,13 @@ each unit as its own module:
 =====================  ====  ======  =====  =================================================
 Unit                   TMR   Parity  Ratio  Contents
 =====================  ====  ======  =====  =================================================
-Transmitter            23    26      1.52   state 3, hold flags 2, active copies 2, sequence
+Transmitter            23    26      1.56   state 3, hold flags 2, active copies 2, sequence
                                             16. Parity: timeout counts, quiet count
 Link out (x2)          12    0       1.35   count 2, flags 2, service state 2 each
-Receiver (x2)          214   0       1.59   107 each, see above
+Receiver (x2)          214   0       1.58   107 each, see above
 Twin filter            16    33      1.10   verdict stage 3, insertion pointer 5, aging
                                             count 8. Parity: arbitration pointer, hit vector
-Host merge             7     0       1.39   phase 2, network 1, buffer count 2 and flags 2
+Host merge             7     0       1.38   phase 2, network 1, buffer count 2 and flags 2
 Registers              58    26      1.51   CTRL, NODE_ADDR, prescale, limit, AGE_PERIOD,
                                             interrupt enable and state, ``irq_o``, PREADY.
                                             Parity: prescaler count, aging-tick count
@@ -441,6 +441,6 @@ Registers              58    26      1.51   CTRL, NODE_ADDR, prescale, limit, AG
 
 The parity column counts the value bits of ``wwk_parity_reg`` registers. The 33 parity bits of
 the filter entries and the staged tag are not in it. The whole interface is 1.34 times its
-plain build (11,443 against 8,528 cells), above the router's 1.20. The receivers and the
+plain build (11,485 against 8,541 cells), above the router's 1.20. The receivers and the
 registers carry most of the cost: the receivers' 107 TMR bits each, and the disagreement
 counters, which are constant without TMR and are removed there.
