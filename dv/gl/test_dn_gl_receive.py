@@ -1,15 +1,11 @@
 import cocotb
 
-from dn_env import DnEnv
+from dn_env import DnEnv, payload
 from dn_model import EEP, EOP, EVICTIONS, IRQ_ENABLE, IRQ_MASK, SEQ_MODULO, TWINS, tag_chars
 
 SKEWS = (0, 1, 2, 5, 30, 120)
 EXTRA_FIRSTS = 6  # first copies beyond the filter's entries
 MIXED_BATCHES = 12
-
-
-def payload(rng, low, high):
-    return [rng.randrange(256) for _ in range(rng.randint(low, high))]
 
 
 @cocotb.test()

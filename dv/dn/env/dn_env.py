@@ -49,6 +49,11 @@ def build_config():
     return DnConfig(**{**TEST_CONFIG.__dict__, "tmr": "WWK_TMR_OFF" not in defines.split()})
 
 
+def payload(rng, low, high):
+    """Random data bytes, from `low` to `high` of them."""
+    return [rng.randrange(256) for _ in range(rng.randint(low, high))]
+
+
 class DnEnv:
     """Testbench of the dual-network interface, served by one coroutine at every falling edge.
 
@@ -554,6 +559,22 @@ class DnEnv:
     async def quiet_end(self):
         """Wait for the end of the quiet time after the last reset."""
         await self.until(lambda: self.cycle > self.release + self.config.quiet_cycles + 2, limit=10 ** 6, step=8)
+
+    async def next_age_step(self):
+        """Wait for the model's next aging step and return its cycle."""
+        count = len(self.age_steps)
+        await self.until(lambda: len(self.age_steps) > count, limit=10_000)
+        return self.age_steps[-1]
+
+    def copy_at(self, net, chars, eop_cycle):
+        """Offer a copy so that its EOP is taken in `eop_cycle`, the receiver being idle."""
+        item = SourceItem(chars)
+        self.networks[net].schedule(item, eop_cycle - len(chars))
+        return item
+
+    def times_delivered(self, chars):
+        """How many packets the host took with exactly these characters."""
+        return sum(packet[0] == chars for packet in self.host_sink.packets)
 
     def cycles_to_age_step(self):
         """Cycles from now to the model's next aging step."""

@@ -1,27 +1,12 @@
 import cocotb
 from apb_watch import ApbWatch
 
-from dn_agents import SourceItem
 from dn_env import DnEnv
 from dn_model import AGE_PERIOD, EOP, EXPIRIES, tag_chars
 
 PERIOD_TICKS = 4
 SWEEP = range(-6, 7)
 READ_SPACING = 2  # cycles between the setup phases of back-to-back reads
-
-
-async def next_step(env):
-    """Wait for the model's next aging step and return its cycle."""
-    count = len(env.age_steps)
-    await env.until(lambda: len(env.age_steps) > count, limit=10_000)
-    return env.age_steps[-1]
-
-
-def copy_at(env, net, chars, eop_cycle):
-    """Offer a copy so that its EOP is taken in `eop_cycle`, the receiver being idle."""
-    item = SourceItem(chars)
-    env.networks[net].schedule(item, eop_cycle - len(chars))
-    return item
 
 
 async def poll(env, watch, addr, end):
@@ -44,14 +29,14 @@ async def test_aging_schedule(dut):
 
     for period in (16, 3, 1, 7):
         await env.write(AGE_PERIOD, period)
-        await next_step(env)
+        await env.next_age_step()
         assert env.model.age_period == period
         await env.cycles(10)
         item = remote.packet([1], nets=(0,))[0]
         await env.until(lambda: item.end_cycle is not None, limit=200)
         await env.cycles(4)
         # the entry is aged at the next step and freed at the one after
-        first = await next_step(env)
+        first = await env.next_age_step()
         length = period * env.config.age_tick_cycles
         expiries = len(env.expiry_steps)
         reads = await poll(env, watch, EXPIRIES, first + length + 20)
@@ -92,19 +77,19 @@ async def test_verdict_and_step_same_cycle(dut):
         for offset in SWEEP:
             sequence += 1
             chars = [*tag_chars(node, 140, sequence), EOP]
-            step = await next_step(env)
+            step = await env.next_age_step()
             if sweep == 1:
-                first = copy_at(env, 0, chars, step + 20)
-                twin = copy_at(env, 1, chars, step + 2 * length + offset)
+                first = env.copy_at(0, chars, step + 20)
+                twin = env.copy_at(1, chars, step + 2 * length + offset)
             elif sweep == 3:
                 # B is served last, so A goes first when both ask in one cycle
-                first = copy_at(env, 0, chars, step + 20)
-                copy_at(env, 1, [*tag_chars(node, 141, sequence), EOP], step + 2 * length - 30)
-                rival = copy_at(env, 0, [*tag_chars(node, 142, sequence), EOP], step + 2 * length + offset)
-                twin = copy_at(env, 1, chars, step + 2 * length + offset)
+                first = env.copy_at(0, chars, step + 20)
+                env.copy_at(1, [*tag_chars(node, 141, sequence), EOP], step + 2 * length - 30)
+                rival = env.copy_at(0, [*tag_chars(node, 142, sequence), EOP], step + 2 * length + offset)
+                twin = env.copy_at(1, chars, step + 2 * length + offset)
             else:
-                first = copy_at(env, 0, chars, step + length + offset)
-                twin = copy_at(env, 1, chars, step + 2 * length + 20)
+                first = env.copy_at(0, chars, step + length + offset)
+                twin = env.copy_at(1, chars, step + 2 * length + 20)
             delivered = len(env.host_sink.packets)
             await env.until(lambda: twin.end_cycle is not None, limit=4 * length)
             await env.cycles(20)

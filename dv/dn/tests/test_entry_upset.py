@@ -1,19 +1,11 @@
 import cocotb
 
-from dn_agents import SourceItem
 from dn_env import DnEnv
 from dn_model import EOP, IRQ_STATUS, PARITY_ERRORS
 from dn_upsets import NO_TMR, flip_at
 
 SOURCE = 0xB4
 BASE = 0x3A00
-
-
-def copy_at(env, net, chars, eop_cycle):
-    """Offer a copy so that its EOP is taken in `eop_cycle`, the receiver being idle."""
-    item = SourceItem(chars)
-    env.networks[net].schedule(item, eop_cycle - len(chars))
-    return item
 
 
 def entry_of(dut, source, sequence):
@@ -23,10 +15,6 @@ def entry_of(dut, source, sequence):
               if int(scope.source_q[entry].value) == source and int(scope.sequence_q[entry].value) == sequence]
     assert len(places) == 1, f"tag {source:#x}/{sequence:#x} held by entries {places}"
     return places[0]
-
-
-def times_delivered(env, chars):
-    return sum(packet[0] == chars for packet in env.host_sink.packets)
 
 
 @cocotb.skipif(NO_TMR, reason="the build without TMR keeps no parity on the filter entries")
@@ -66,9 +54,9 @@ async def test_entry_tag_upset(dut):
             others.packet([], nets=(1,))
             await env.drain(quiet=8)
             eop = env.cycle + 40
-            copy_at(env, 0, [*others.tag(), 9, EOP], eop)
+            env.copy_at(0, [*others.tag(), 9, EOP], eop)
             others.sequence += 1
-            t1 = copy_at(env, 1, t1_chars, eop)
+            t1 = env.copy_at(1, t1_chars, eop)
             flip_at(env, eop + 1, "u_filter", flip)
         else:
             t1 = env.inject(0, t1_chars)
@@ -90,8 +78,8 @@ async def test_entry_tag_upset(dut):
                      t0_twin.copy.outcome)
         assert env.model.reg("PARITY_ERRORS") == parity + 1
         assert t1.copy.outcome == "commit" and t1_twin.copy.outcome == "twin"
-        assert times_delivered(env, t1_chars) == 1, "T1 lost or repeated"
-        assert t0_twin.copy.outcome == "commit" and times_delivered(env, t0.chars) == 2
+        assert env.times_delivered(t1_chars) == 1, "T1 lost or repeated"
+        assert t0_twin.copy.outcome == "commit" and env.times_delivered(t0.chars) == 2
         await env.read(PARITY_ERRORS)
 
     assert env.model.reg("IRQ_STATUS") & 1 << 1

@@ -1,25 +1,9 @@
 import cocotb
 
-from dn_agents import SourceItem
-from dn_env import DnEnv
+from dn_env import DnEnv, payload
 from dn_model import EOP
 
 SMALL = 3  # largest filter these tests are written for
-
-
-def payload(rng, low, high):
-    return [rng.randrange(256) for _ in range(rng.randint(low, high))]
-
-
-def copy_at(env, net, chars, eop_cycle):
-    """Offer a copy so that its EOP is taken in `eop_cycle`, the receiver being idle."""
-    item = SourceItem(chars)
-    env.networks[net].schedule(item, eop_cycle - len(chars))
-    return item
-
-
-def times_delivered(env, chars):
-    return sum(packet[0] == chars for packet in env.host_sink.packets)
 
 
 async def small_filter(dut, seed):
@@ -52,9 +36,9 @@ async def test_commit_rule(dut):
         env.log.info("%d commits between: twin %s, EVICTIONS +%d", between, twin.copy.outcome,
                      env.model.reg("EVICTIONS") - evictions)
         if between < entries:
-            assert twin.copy.outcome == "twin" and times_delivered(env, first.chars) == 1
+            assert twin.copy.outcome == "twin" and env.times_delivered(first.chars) == 1
         else:
-            assert twin.copy.outcome == "commit" and times_delivered(env, first.chars) == 2
+            assert twin.copy.outcome == "commit" and env.times_delivered(first.chars) == 2
             assert env.model.reg("EVICTIONS") == evictions + 1
     await env.finish()
 
@@ -81,8 +65,8 @@ async def test_eviction_during_compare(dut):
         y_chars = [*remote.tag(), 0x55, EOP]
         remote.sequence += 1
         eop = env.cycle + 40
-        y = copy_at(env, 0, y_chars, eop)
-        twin = copy_at(env, 1, x.chars, eop + offset)
+        y = env.copy_at(0, y_chars, eop)
+        twin = env.copy_at(1, x.chars, eop + offset)
         await env.drain(quiet=8)
         assert (y.end_cycle, twin.end_cycle) == (eop, eop + offset), "a copy was held back"
         evictions = env.model.reg("EVICTIONS")
@@ -92,9 +76,9 @@ async def test_eviction_during_compare(dut):
         env.log.info("X's twin %+d cycles from Y's EOP: twin %s, Y %s, Y's twin %s", offset, *outcomes[offset])
         assert y_twin.copy.outcome == "twin" and env.model.reg("EVICTIONS") == evictions
         if offset > 0:
-            assert twin.copy.outcome == "commit" and times_delivered(env, x.chars) == 2
+            assert twin.copy.outcome == "commit" and env.times_delivered(x.chars) == 2
         else:
-            assert twin.copy.outcome == "twin" and times_delivered(env, x.chars) == 1
+            assert twin.copy.outcome == "twin" and env.times_delivered(x.chars) == 1
     await env.finish()
 
 
@@ -117,7 +101,7 @@ async def test_full_filter_no_wait(dut):
             assert env.model.filter.used == entries
         evictions = env.model.reg("EVICTIONS")
         eop = env.cycle + 40
-        items = [copy_at(env, net, [*remote.tag(), 7, EOP], eop + 3 * net) for net in (0, 1)]
+        items = [env.copy_at(net, [*remote.tag(), 7, EOP], eop + 3 * net) for net in (0, 1)]
         remote.sequence += 1
         seen = {net: [] for net in (0, 1)}
 

@@ -2,15 +2,11 @@ import os
 
 import cocotb
 
-from dn_env import DnEnv
+from dn_env import DnEnv, payload
 from dn_model import ABANDONED, AGE_PERIOD, CTRL, EEP, EOP, TIMEOUT_LIMIT, TIMEOUT_PRESCALE, TX_DISCARDED
 
 HOST_RATE = 0.8
 SOAK = int(os.environ.get("DN_SOAK", "1"))  # more packets in every test, for longer runs by hand
-
-
-def payload(rng, low, high):
-    return [rng.randrange(256) for _ in range(rng.randint(low, high))]
 
 
 async def random_traffic(env, packets, remotes=3, longest=120, spacing=60, invalid=0.03, away=0.2, eep=True,
@@ -102,7 +98,6 @@ async def test_random_churn(dut):
             await env.reset(rng.randint(2, 6))
     env.log.info("DELIVERED %d, TWINS %d, link losses %s", env.model.reg("DELIVERED"), env.model.reg("TWINS"),
                  [link.losses for link in env.links])
-
 
 
 @cocotb.test()

@@ -2,16 +2,12 @@ import cocotb
 from apb_watch import ApbWatch
 
 from dn_agents import SourceItem
-from dn_env import DnEnv
+from dn_env import DnEnv, payload
 from dn_model import (
     AGE_PERIOD, COUNTERS, CTRL, EOP, ID, IRQ_ENABLE, NODE_ADDR, STATUS, TIMEOUT_LIMIT, TIMEOUT_PRESCALE,
 )
 
 REGISTERS = [ID, CTRL, NODE_ADDR, TIMEOUT_PRESCALE, TIMEOUT_LIMIT, AGE_PERIOD, IRQ_ENABLE, STATUS]
-
-
-def payload(rng, low, high):
-    return [rng.randrange(256) for _ in range(rng.randint(low, high))]
 
 
 async def dirty(env):

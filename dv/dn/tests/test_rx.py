@@ -1,14 +1,10 @@
 import cocotb
 
 from dn_agents import SourceItem
-from dn_env import DnEnv
+from dn_env import DnEnv, payload
 from dn_model import AGE_PERIOD, EEP, EOP, NODE_ADDR, TIMEOUT_LIMIT, tag_chars
 
 COMMIT_LATENCY = 4  # EOP of a committed copy to its first character at the host
-
-
-def payload(rng, low, high):
-    return [rng.randrange(256) for _ in range(rng.randint(low, high))]
 
 
 @cocotb.test()

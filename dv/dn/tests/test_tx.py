@@ -1,15 +1,11 @@
 import cocotb
 
-from dn_env import DnEnv
+from dn_env import DnEnv, payload
 from dn_model import (
     ABANDONED_A, AGE_PERIOD, CTRL, EEP, EOP, SENT_A, STATUS, TIMEOUT_LIMIT, TIMEOUT_PRESCALE,
 )
 
 HEADER_LATENCY = 3  # host header transfer to the header on each network
-
-
-def payload(rng, low, high):
-    return [rng.randrange(256) for _ in range(rng.randint(low, high))]
 
 
 async def started(env):

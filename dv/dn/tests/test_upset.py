@@ -1,16 +1,12 @@
 import cocotb
 from upsets import find_protected
 
-from dn_env import DnEnv
+from dn_env import DnEnv, payload
 from dn_model import DISAGREE_0, EOP, IRQ_STATUS, PARITY_ERRORS
 from dn_upsets import NO_TMR, NO_TMR_REASON, find_tag, flip_at
 
 COUNT_DELAY = 4   # cycles from a flip to its count in the registers
 SETTLE = 64       # a parity-protected register must pass its check again within this
-
-
-def payload(rng, low, high):
-    return [rng.randrange(256) for _ in range(rng.randint(low, high))]
 
 
 async def traffic(env, rng, packets=6):

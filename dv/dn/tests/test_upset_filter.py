@@ -1,23 +1,13 @@
 import cocotb
 from upsets import protected_at
 
-from dn_env import DnEnv
+from dn_env import DnEnv, payload
 from dn_model import DISAGREE_0, EOP, EXPIRIES, IRQ_STATUS, PARITY_ERRORS
 from dn_upsets import NO_TMR, NO_TMR_REASON, flip_at
 
 COUNT_DELAY = 4  # cycles from a flip to its count in the registers
 HELD = 6         # single-network packets aged in each period
 MARGIN = 16      # cycles left before the next aging step when EXPIRIES is read
-
-
-def payload(rng, low, high):
-    return [rng.randrange(256) for _ in range(rng.randint(low, high))]
-
-
-async def next_step(env):
-    count = len(env.age_steps)
-    await env.until(lambda: len(env.age_steps) > count, limit=10_000)
-    return env.age_steps[-1]
 
 
 @cocotb.skipif(NO_TMR, reason=NO_TMR_REASON)
@@ -40,10 +30,10 @@ async def test_aging_count_upset(dut):
 
     for replica in range(3):
         # entries that the next step ages, their twins held back
-        await next_step(env)
+        await env.next_age_step()
         await env.cycles(8)
         held = [remote.packet(payload(rng, 0, 6), nets=(0,), skew=[2 * index, 0])[0] for index in range(HELD)]
-        aged = await next_step(env)
+        aged = await env.next_age_step()
         assert all(first.end_cycle is not None for first in held), "a first copy missed its period"
 
         # half a period left: the replica's top bit flipped takes it to 0
