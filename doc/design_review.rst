@@ -10,7 +10,8 @@ was reviewed the same way before it landed, which added R-6 to R-10. The protect
 written and before it landed, which added R-11 to R-15. Each row gives the failing case, its
 severity, the fix and the test or run that covers it. The plan of the dual-network interface was
 reviewed the same way before its RTL, which gave DN-1 to DN-5, and its specification again while
-the RTL was written, which gave DN-6 to DN-16. The protocol models found DN-17 to DN-20. Test
+the RTL was written, which gave DN-6 to DN-16. The protocol models found DN-17 to DN-20. DN-21 was found by reasoning about an upset of the
+filter's aging count, and its fix was read by a reviewer who had no part in it. Test
 names of the interface are modules and functions under ``dv/dn/tests`` and ``dv/dn/sys``, and
 the protocol models are described in ``formal/murphi/README.rst``. Test names are cocotb test functions under
 ``dv/tests`` unless another bench is named.
@@ -383,3 +384,13 @@ the protocol models are described in ``formal/murphi/README.rst``. Test names ar
      - The specification states order per network only.
      - ``test_rx.test_merge_alternation``, ``test_system.test_system_link_drops`` (order per
        network)
+   * - DN-21
+     - High
+     - Found by reasoning after release. One upset of the filter's aging count, then a parity
+       register, took the aging step at once and freed every entry with its age bit set. Twins
+       of several first copies, each within one aging period, then reached the host, against
+       the rule of at most one duplicate per upset. Restarting the period instead keeps entries
+       past two periods, beyond what the integrator rule on sequence numbers allows.
+     - The aging count is a TMR register, and the step is taken only when the voted count
+       runs out.
+     - ``test_upset_filter.test_aging_count_upset``

@@ -92,9 +92,9 @@ This is what CI runs (`.ci/run`, which first installs the Python packages of
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the router's four builds (default, no TMR, no time-codes, neither) and the interface's two (default, no TMR), waivers in `rtl/lint.vlt`, and a Verible format check of every file of the `rtl/*.f` lists with the flags of `rtl/.verible-format` |
 | `make elab` | the synthesis tool's elaboration check on the six builds: no latch, loop, undriven or multiply driven net |
-| `make test` | the router's top-level cocotb tests on the default build and on the builds without TMR and without time-codes, the allocator and routing-table benches, the model's own tests; the interface's tests with and without TMR, its model's tests and the system test through two routers; and `make synth` for the cell and timing figures of both blocks |
-| `make coverage` | the top-level tests of both blocks under Verilator, then 90 % of RTL lines and branches of each block and every cover point of the router's `dv/tb/wwk_cover.sv` |
-| `make formal` | SymbiYosys proofs of the allocator at four ports |
+| `make test` | the router's top-level cocotb tests on the default build and on the builds without TMR and without time-codes, the allocator and routing-table benches, the model's own tests; the interface's tests with and without TMR and on a build with a two-entry filter, its model's tests and the system test through two routers; and `make synth` for the cell and timing figures of both blocks |
+| `make coverage` | the top-level tests of both blocks under Verilator, then 90 % of RTL lines and branches of each block, every exclusion with its reason, and every cover point of `dv/tb/wwk_cover.sv` (router) and `dv/dn/tb/wwk_dn_cover.sv` (interface) |
+| `make formal` | SymbiYosys proofs of the allocator at four ports and of the interface's twin filter at 2 to 4 entries |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, 30 for each block, each applied to a copy of the RTL |
 
 `make synth` synthesizes the default build and the build without TMR of each block against the
@@ -105,11 +105,13 @@ budget fails the report unless it is listed in `syn/known_misses.txt` or
 `make model` runs the Murphi protocol models of the dual-network interface outside CI, in about
 7 minutes (Debian package rumur, see `formal/murphi/README.rst`).
 
-`make pnr` runs outside CI, in 8 to 26 minutes on 3 or 4 cores, depending on load. It synthesizes the default build,
-lays it out whole with the stock OpenROAD-flow-scripts flow at both corners, checks the flow's
-reports (every net routed, no DRC violation, no negative setup or hold slack), proves the routed
-netlist equal to the RTL, and runs `test_path` and a reset-from-X test on the synthesized
-netlist. See `syn/pnr/README.rst`. The commands of the team's tools are kept in `tools/`, and
+`make pnr` runs outside CI, in about 25 minutes on 4 cores, most of it in the router's
+gate-level runs. For each block, the router and then the interface (`PNR_BLOCKS` picks one), it
+synthesizes the default build, lays it out whole with the stock OpenROAD-flow-scripts flow at
+both corners from one configuration, checks the flow's reports (every net routed, no DRC
+violation, no negative setup or hold slack), proves the routed netlist equal to the RTL, and
+runs a top-level test and a reset-from-X test on the synthesized netlist. See
+`syn/pnr/README.rst`. The commands of the team's tools are kept in `tools/`, and
 `tools/README.rst` says which tool runs each step.
 
 ## Measured results
@@ -145,10 +147,17 @@ Dual-network interface:
 | Characters a cycle within a packet: host transmit, both networks, host receive | 1 | 1 on each, no stall inside a copy of 2,053 characters | `make test` (test_tx, test_perf, test_rx) |
 | Per-packet overhead | stated | host transmit +3 cycles, host receive +2 cycles (4 tag bytes and EOP) | `make test` (test_perf) |
 | Every packet exactly once through two routers while links drop | pass | pass, 240 packets and about 16 drops a link | `make test` (test_system) |
-| Standard cells, default build, macros excluded | | 11,359 (2 RAM macros) | `make test` (synthesis) |
-| TMR build over the plain build | the router's 1.20 | 1.332 (plain 8,528), missed | `make test` (synthesis) |
-| Setup slack at 2.5 ns, slow corner, before layout | not negative | +506.3 ps (plain build +546.4 ps) | `make test` (synthesis) |
-| RTL line and branch coverage | 90 % | 96.4 % lines, 95.4 % branches | `make coverage` |
+| Standard cells, default build, macros excluded | | 11,485 (2 RAM macros) | `make test` (synthesis) |
+| TMR build over the plain build | the router's 1.20 | 1.345 (plain 8,541), missed | `make test` (synthesis) |
+| Setup slack at 2.5 ns, slow corner, before layout | not negative | +358.0 ps (plain build +485.2 ps) | `make test` (synthesis) |
+| RTL line and branch coverage | 90 % | 100 % of 132 lines and 182 branches after 19 excluded points, 57 of 57 cover points | `make coverage` |
+| Twin filter proofs at 2, 3 and 4 entries, with and without TMR | no tag committed twice while its entry lives, a hit frees exactly its entry, one verdict per check, twins meeting get one commit and one drop, insertions and aging steps meeting a check as specified | all proved unbounded, each task 2 to 39 s of its 290 s limit; 13 deliberate bugs all caught | `make formal` |
+| Worst setup slack after layout, WC and BC | not negative | +640.3 ps, +1,159.2 ps | `make pnr` |
+| Worst hold slack after layout, WC and BC | not negative | +79.9 ps, +16.6 ps (into a RAM macro) | `make pnr` |
+| Router DRC violations, unrouted nets | 0 | 0, 0 of 13,061 | `make pnr` |
+| Cells after layout, fill excluded | | 13,923 (1,097 taps), 2,651 um2, core 5,533 um2 at 48 % | `make pnr` |
+| Routed netlist against the RTL | equivalent | equivalent | `make pnr` |
+| Synthesized netlist: a receive-side test against the model, and control outputs known after reset from X | pass | pass | `make pnr` |
 | Mutants caught | 30, at most 2 waived | 30 of 30, none waived (one row that did not build was replaced by a new draw) | `make mutants` |
 | Protocol models | no error, every variant fails as expected | 3 models and 19 variants as expected | `make model` |
 
@@ -194,24 +203,29 @@ cells and output loads of the constraints. See `syn/pnr/README.rst`.
 
 Dual-network interface:
 
-- TMR and parity add 33 % to the interface's cell count (`make synth`: 11,359 against 8,528
-  cells, 1.332) against the router's 20 %, which it aims at. This is its first design, and no
-  attempt to cut the cost has been made yet. The receivers (107 TMR bits each) and the
-  disagreement counters of the registers carry most of it (`doc/design.rst`,
-  `syn/known_misses_dn.txt`). One vote is built from gates shared with the flags, and the flag
-  cells exceed their budget by 14.
-- Coverage, formal proofs, layout and the cover points of the interface's test plan are not
-  done yet. `make coverage` measures its lines and branches, and nothing else of that closure
-  has been run.
-- A flip of the twin filter's hit register is counted in PARITY_ERRORS in some runs and not in
-  others, and the tests require only that some flip counts.
-- Four counterexamples of the protocol models are not yet tests of the testbench: the sequence
-  wrap at the three-period limit, the commit rule and the insertion bypass at two or three
-  filter entries (the harness builds 32), and an entry whose tag bit is flipped
-  (`formal/murphi/README.rst`).
+- TMR and parity add 34 % to the interface's cell count (`make synth`: 11,485 against 8,541
+  cells, 1.345) against the router's 20 %, which it aims at. No attempt to cut the cost has been
+  made yet. The receivers (107 TMR bits each) and the disagreement counters of the registers
+  carry most of it (`doc/design.rst`, `syn/known_misses_dn.txt`). The twin filter's aging count
+  is now voted, so that an upset of it can no longer free aged entries early. Synthesis builds
+  five of its eight votes from gates shared with its flags, and the flag cells exceed their
+  budget by 29.
+- The twin filter proofs are at 2 to 4 entries with 4-bit tags and AgeMax 3, and without upsets,
+  so no parity-failure path of the filter is proved. The same properties run at full size in
+  every simulation of the interface, except after a deliberate flip inside the filter, where the
+  checker keeps only its grant and verdict checks (`formal/README.rst`).
+- The interface's gate-level runs cover the receive side and the registers only. The netlist
+  holds the default configuration, whose quiet time (783,360 cycles) and aging period (261,120
+  cycles) are far too long for gate level, so transmit and aging are left to the equivalence
+  check and the RTL tests (`syn/pnr/README.rst`).
+- The sequence wrap at the three-period limit is tested with a remote tag reused after its old
+  copy's longest transit, not with 65,536 packets inside three aging periods, which the test
+  build cannot send (`formal/murphi/README.rst`). The two-entry filter build runs on the
+  simulator only.
 - An upset of a filter entry is counted only when the entry is hit, so an entry that is never
-  hit again ages out uncounted. An upset of the filter's aging count takes the aging step at
-  once, which can free several entries early and let more than one twin through.
+  hit again ages out uncounted, as the specification states.
+- The fast-corner hold slack into the receive buffers' RAM macros is small (+16.6 ps), as into
+  the router's (`make pnr`).
 - The interface delivers every packet once only while the networks keep the integrator rules
   of the specification (skew and transit, three aging periods against 65,536 packets, the same
   AgeMax and AgeTickCycles everywhere). The system test keeps them and checks that it did.
