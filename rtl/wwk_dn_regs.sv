@@ -67,7 +67,7 @@ module wwk_dn_regs
 
   localparam int unsigned NumCounters = 17;
   localparam word_t RegCounterLast = RegCounterFirst + word_t'(NumCounters - 1);
-  localparam int unsigned NumTmr = 8;
+  localparam int unsigned NumTmr = 9;
 
   localparam int unsigned AgeCountW = Cfg.AgeTickCycles > 1 ? $clog2(Cfg.AgeTickCycles) : 1;
 
@@ -279,27 +279,25 @@ module wwk_dn_regs
   );
 
   // AGING TICK
-  // The first tick comes in the AgeTickCycles-th cycle after reset. A failed check ticks at
-  // once and restarts the count, because a late tick would lengthen the life of filter entries
-  // past what the sequence space allows. An early tick only shortens one period.
+  // The first tick comes in the AgeTickCycles-th cycle after reset. The count is voted, because
+  // an early tick would free aged filter entries before their twins arrive, and a late one
+  // would keep entries past the three periods that the sequence numbers allow.
   age_count_t age_count_q;
   age_count_t age_count_d;
-  logic       age_count_ok;
   logic       age_tick;
 
-  assign age_tick = !age_count_ok || age_count_q == age_count_t'(Cfg.AgeTickCycles - 1);
+  assign age_tick = age_count_q == age_count_t'(Cfg.AgeTickCycles - 1);
   assign age_count_d = age_tick ? '0 : age_count_q + age_count_t'(1);
 
-  wwk_parity_reg #(
-      .Width     (AgeCountW),
-      .TmrEnable (Cfg.TmrEnable),
-      .ResetValue('0)
+  wwk_tmr_reg #(
+      .Width    (AgeCountW),
+      .TmrEnable(Cfg.TmrEnable)
   ) u_age_count (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (age_count_d),
-      .q_o   (age_count_q),
-      .ok_o  (age_count_ok)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (age_count_d),
+      .q_o       (age_count_q),
+      .disagree_o(tmr_pairs[8])
   );
 
   // CONTROL OUTPUTS
@@ -332,7 +330,7 @@ module wwk_dn_regs
   assign disagree[0] = tmr_pairs_q[0] && !tmr_pairs_q[1];
   assign disagree[1] = tmr_pairs_q[0] && tmr_pairs_q[1];
   assign disagree[2] = !tmr_pairs_q[0] && tmr_pairs_q[1];
-  assign parity_err  = event_i.parity_err || !prescale_count_ok || !age_count_ok;
+  assign parity_err  = event_i.parity_err || !prescale_count_ok;
 
   // COUNTERS
   // Counters are data and stay in plain flops.
