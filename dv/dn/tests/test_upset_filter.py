@@ -71,6 +71,47 @@ async def test_aging_count_upset(dut):
     await env.finish()
 
 
+@cocotb.skipif(NO_TMR, reason=NO_TMR_REASON)
+@cocotb.test()
+async def test_aging_tick_upset(dut):
+    """One replica of the registers' aging-tick count flipped early in the last tick of a period,
+    so that it alone would tick half a tick early: the step keeps its cycle, the twins judged just
+    before it are dropped, and the flip counts once in the DISAGREE of its replica."""
+    env = DnEnv(dut, seed=923, watchdog=40000)
+    await env.start()
+    tick = protected_at(dut, "u_regs.u_age_count")
+    assert hasattr(tick, "replicas"), f"{tick.name} is not voted"
+    ticks = env.config.age_tick_cycles
+    top = tick.width - 1
+    remote = env.node(0x72, sequence=0x2000)
+
+    for replica in range(3):
+        # two entries that the next step ages, their twins held back
+        await env.next_age_step()
+        await env.cycles(8)
+        held = [remote.packet([], nets=(0,))[0] for _ in range(2)]
+        await env.next_age_step()
+        assert all(first.end_cycle is not None for first in held), "a first copy missed its period"
+
+        # one cycle into the last tick of the period, the replica's top bit set would end the
+        # tick half a tick early
+        await env.until(lambda: env.cycles_to_age_step() == ticks - 1, limit=env.model.age_period * ticks)
+        step = env.cycle + env.cycles_to_age_step()
+        assert tick.read(replica) < 1 << top, f"{tick.name} replica {replica} reads {tick.read(replica)}"
+        flip_at(env, env.cycle + 1, tick.name, lambda replica=replica: tick.flip(replica, top))
+        env.model.count(DISAGREE_0 + 4 * replica)
+
+        # twins whose verdicts fall between that early step and the real one
+        twins = [env.copy_at(1, held[0].chars, step - 5), env.copy_at(0, held[1].chars, step - 4)]
+        await env.until(lambda: all(twin.end_cycle is not None for twin in twins), limit=2 * ticks)
+        await env.drain(quiet=8)
+        await env.read(DISAGREE_0 + 4 * replica)
+
+    await env.read(EXPIRIES)
+    await env.read(IRQ_STATUS)
+    await env.finish()
+
+
 @cocotb.skipif(NO_TMR, reason="the build without TMR keeps no parity on the hit register")
 @cocotb.test()
 async def test_hit_upset(dut):
