@@ -399,11 +399,13 @@ The rule of the router applies. The classes of state are:
    * - Transmitter state, held-character flags, active copies, sequence number; link-out count,
        flags and service state; receiver state, ready, pointers, tag, prefetch control and
        commit queue; filter verdict stage, insertion pointer and aging count; merge phase,
-       network and buffer; control registers, interrupt state, PREADY
+       network and buffer; control registers, aging-tick count, interrupt state, PREADY
      - TMR
      - one upset would split, lose, misroute or duplicate a packet. A restarted sequence number
-       would reuse tags that receivers still hold
-   * - Copy timeout counts, quiet-time count, timeout prescaler, aging-tick count
+       would reuse tags that receivers still hold. An early aging tick or step would free
+       filter entries before their twins arrive, and a late one would keep them past the
+       three periods that the sequence numbers allow
+   * - Copy timeout counts, quiet-time count, timeout prescaler
      - one parity bit, restart from zero
      - a restart only delays an abandon, lengthens the quiet time or delays a timeout tick
    * - Filter arbitration pointer
@@ -427,20 +429,20 @@ each unit as its own module:
 =====================  ====  ======  =====  =================================================
 Unit                   TMR   Parity  Ratio  Contents
 =====================  ====  ======  =====  =================================================
-Transmitter            23    26      1.56   state 3, hold flags 2, active copies 2, sequence
+Transmitter            23    26      1.55   state 3, hold flags 2, active copies 2, sequence
                                             16. Parity: timeout counts, quiet count
-Link out (x2)          12    0       1.35   count 2, flags 2, service state 2 each
+Link out (x2)          12    0       1.36   count 2, flags 2, service state 2 each
 Receiver (x2)          214   0       1.58   107 each, see above
-Twin filter            16    33      1.10   verdict stage 3, insertion pointer 5, aging
+Twin filter            16    33      1.13   verdict stage 3, insertion pointer 5, aging
                                             count 8. Parity: arbitration pointer, hit vector
-Host merge             7     0       1.38   phase 2, network 1, buffer count 2 and flags 2
-Registers              58    26      1.51   CTRL, NODE_ADDR, prescale, limit, AGE_PERIOD,
-                                            interrupt enable and state, ``irq_o``, PREADY.
-                                            Parity: prescaler count, aging-tick count
+Host merge             7     0       1.36   phase 2, network 1, buffer count 2 and flags 2
+Registers              68    16      1.53   CTRL, NODE_ADDR, prescale, limit, AGE_PERIOD,
+                                            aging-tick count, interrupt enable and state,
+                                            ``irq_o``, PREADY. Parity: prescaler count
 =====================  ====  ======  =====  =================================================
 
 The parity column counts the value bits of ``wwk_parity_reg`` registers. The 33 parity bits of
-the filter entries and the staged tag are not in it. The whole interface is 1.34 times its
-plain build (11,485 against 8,541 cells), above the router's 1.20. The receivers and the
+the filter entries and the staged tag are not in it. The whole interface is 1.35 times its
+plain build (11,506 against 8,541 cells), above the router's 1.20. The receivers and the
 registers carry most of the cost: the receivers' 107 TMR bits each, and the disagreement
 counters, which are constant without TMR and are removed there.

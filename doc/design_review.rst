@@ -10,8 +10,9 @@ was reviewed the same way before it landed, which added R-6 to R-10. The protect
 written and before it landed, which added R-11 to R-15. Each row gives the failing case, its
 severity, the fix and the test or run that covers it. The plan of the dual-network interface was
 reviewed the same way before its RTL, which gave DN-1 to DN-5, and its specification again while
-the RTL was written, which gave DN-6 to DN-16. The protocol models found DN-17 to DN-20. DN-21 was found by reasoning about an upset of the
-filter's aging count, and its fix was read by a reviewer who had no part in it. Test
+the RTL was written, which gave DN-6 to DN-16. The protocol models found DN-17 to DN-20. DN-21 and DN-22 were found by reasoning about upsets of the
+aging counts, the second while the first was fixed. The fix of DN-21 was read by a reviewer who
+had no part in it. Test
 names of the interface are modules and functions under ``dv/dn/tests`` and ``dv/dn/sys``, and
 the protocol models are described in ``formal/murphi/README.rst``. Test names are cocotb test functions under
 ``dv/tests`` unless another bench is named.
@@ -394,3 +395,12 @@ the protocol models are described in ``formal/murphi/README.rst``. Test names ar
      - The aging count is a TMR register, and the step is taken only when the voted count
        runs out.
      - ``test_upset_filter.test_aging_count_upset``
+   * - DN-22
+     - High
+     - Found by reasoning while DN-21 was fixed. An upset of the registers' count of cycles
+       between aging ticks, then a parity register, ticked at once. With AGE_PERIOD at 1 tick the
+       next aging step came up to a tick early and freed every entry with its age bit set, so
+       several twins within one aging period reached the host, as in DN-21.
+     - The aging-tick count is a TMR register, and a tick comes only when the voted count runs
+       out.
+     - ``test_upset_filter.test_aging_tick_upset``

@@ -663,8 +663,9 @@ order: an entry freed by the hit is not counted as expired, and the aging step s
 that the verdict writes, which starts with its age bit clear. A twin is dropped only if it is judged within one aging period
 and within FilterEntries committed packets of its first copy.
 
-An upset of the filter's count of aging ticks moves no aging step. It is counted in DISAGREE_0,
-DISAGREE_1 or DISAGREE_2, as any upset of one replica is.
+An upset of the count of cycles between aging ticks, or of the filter's count of aging ticks,
+moves no aging step. It is counted in DISAGREE_0, DISAGREE_1 or DISAGREE_2, as any upset of one
+replica is.
 
 Host receive
 ~~~~~~~~~~~~

@@ -222,7 +222,9 @@ test_upset        one TMR replica flipped at a time, parity flops flipped, a rep
 test_upset_check  a replica of a receiver's tag flipped while its filter check waits for
                   the other receiver's, also to a tag the filter holds
 test_upset_filter a replica of the filter's aging count flipped in mid-period (no early
-                  expiry, DISAGREE counts it), every bit of the hit register flipped
+                  expiry, DISAGREE counts it), a replica of the aging-tick count flipped
+                  in the last tick of a period (the step keeps its cycle, twins judged
+                  just before it are dropped), every bit of the hit register flipped
                   around verdicts (PARITY_ERRORS counts each flip once)
 test_entry_upset  a tag bit of a filter entry flipped to another first copy's tag: idle,
                   while its check waits, and beside a good entry

@@ -147,9 +147,9 @@ Dual-network interface:
 | Characters a cycle within a packet: host transmit, both networks, host receive | 1 | 1 on each, no stall inside a copy of 2,053 characters | `make test` (test_tx, test_perf, test_rx) |
 | Per-packet overhead | stated | host transmit +3 cycles, host receive +2 cycles (4 tag bytes and EOP) | `make test` (test_perf) |
 | Every packet exactly once through two routers while links drop | pass | pass, 240 packets and about 16 drops a link | `make test` (test_system) |
-| Standard cells, default build, macros excluded | | 11,485 (2 RAM macros) | `make test` (synthesis) |
-| TMR build over the plain build | the router's 1.20 | 1.345 (plain 8,541), missed | `make test` (synthesis) |
-| Setup slack at 2.5 ns, slow corner, before layout | not negative | +358.0 ps (plain build +485.2 ps) | `make test` (synthesis) |
+| Standard cells, default build, macros excluded | | 11,506 (2 RAM macros) | `make test` (synthesis) |
+| TMR build over the plain build | the router's 1.20 | 1.347 (plain 8,541), missed | `make test` (synthesis) |
+| Setup slack at 2.5 ns, slow corner, before layout | not negative | +399.4 ps (plain build +485.2 ps) | `make test` (synthesis) |
 | RTL line and branch coverage | 90 % | 100 % of 132 lines and 182 branches after 19 excluded points, 57 of 57 cover points | `make coverage` |
 | Twin filter proofs at 2, 3 and 4 entries, with and without TMR | no tag committed twice while its entry lives, a hit frees exactly its entry, one verdict per check, twins meeting get one commit and one drop, insertions and aging steps meeting a check as specified | all proved unbounded, each task 2 to 39 s of its 290 s limit; 13 deliberate bugs all caught | `make formal` |
 | Worst setup slack after layout, WC and BC | not negative | +640.3 ps, +1,159.2 ps | `make pnr` |
@@ -203,13 +203,14 @@ cells and output loads of the constraints. See `syn/pnr/README.rst`.
 
 Dual-network interface:
 
-- TMR and parity add 34 % to the interface's cell count (`make synth`: 11,485 against 8,541
-  cells, 1.345) against the router's 20 %, which it aims at. No attempt to cut the cost has been
+- TMR and parity add 35 % to the interface's cell count (`make synth`: 11,506 against 8,541
+  cells, 1.347) against the router's 20 %, which it aims at. No attempt to cut the cost has been
   made yet. The receivers (107 TMR bits each) and the disagreement counters of the registers
   carry most of it (`doc/design.rst`, `syn/known_misses_dn.txt`). The twin filter's aging count
-  is now voted, so that an upset of it can no longer free aged entries early. Synthesis builds
-  five of its eight votes from gates shared with its flags, and the flag cells exceed their
-  budget by 29.
+  and the registers' aging-tick count are now voted, so that an upset of either can no longer
+  free aged entries early (review rows DN-21 and DN-22). Synthesis builds the votes of the
+  filter's aging count from gates shared with its flags (five to eight of its eight bits in our
+  runs), and the flag cells exceed their budget by 28.
 - The twin filter proofs are at 2 to 4 entries with 4-bit tags and AgeMax 3, and without upsets,
   so no parity-failure path of the filter is proved. The same properties run at full size in
   every simulation of the interface, except after a deliberate flip inside the filter, where the
