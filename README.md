@@ -152,10 +152,10 @@ Dual-network interface:
 | Setup slack at 2.5 ns, slow corner, before layout | not negative | +399.4 ps (plain build +485.2 ps) | `make test` (synthesis) |
 | RTL line and branch coverage | 90 % | 100 % of 132 lines and 182 branches after 19 excluded points, 57 of 57 cover points | `make coverage` |
 | Twin filter proofs at 2, 3 and 4 entries, with and without TMR | no tag committed twice while its entry lives, a hit frees exactly its entry, one verdict per check, twins meeting get one commit and one drop, insertions and aging steps meeting a check as specified | all proved unbounded, each task 2 to 39 s of its 290 s limit; 13 deliberate bugs all caught | `make formal` |
-| Worst setup slack after layout, WC and BC | not negative | +640.3 ps, +1,159.2 ps | `make pnr` |
-| Worst hold slack after layout, WC and BC | not negative | +79.9 ps, +16.6 ps (into a RAM macro) | `make pnr` |
-| Router DRC violations, unrouted nets | 0 | 0, 0 of 13,061 | `make pnr` |
-| Cells after layout, fill excluded | | 13,923 (1,097 taps), 2,651 um2, core 5,533 um2 at 48 % | `make pnr` |
+| Worst setup slack after layout, WC and BC | not negative | +708.0 ps, +1,181.6 ps | `make pnr` |
+| Worst hold slack after layout, WC and BC | not negative | +67.0 ps, +13.7 ps (into a RAM macro) | `make pnr` |
+| Router DRC violations, unrouted nets | 0 | 0, 0 of 13,020 | `make pnr` |
+| Cells after layout, fill excluded | | 13,889 (1,105 taps), 2,652 um2, core 5,565 um2 at 48 % | `make pnr` |
 | Routed netlist against the RTL | equivalent | equivalent | `make pnr` |
 | Synthesized netlist: a receive-side test against the model, and control outputs known after reset from X | pass | pass | `make pnr` |
 | Mutants caught | 30, at most 2 waived | 30 of 30, none waived (one row that did not build was replaced by a new draw) | `make mutants` |
@@ -225,7 +225,7 @@ Dual-network interface:
   simulator only.
 - An upset of a filter entry is counted only when the entry is hit, so an entry that is never
   hit again ages out uncounted, as the specification states.
-- The fast-corner hold slack into the receive buffers' RAM macros is small (+16.6 ps), as into
+- The fast-corner hold slack into the receive buffers' RAM macros is small (+13.7 ps), as into
   the router's (`make pnr`).
 - The interface delivers every packet once only while the networks keep the integrator rules
   of the specification (skew and transit, three aging periods against 65,536 packets, the same
