@@ -143,7 +143,7 @@ async def test_hit_upset(dut):
         await env.drain(quiet=8)
         after = await env.read(PARITY_ERRORS, check=False)
         assert item.end_cycle == eop, f"EOP in cycle {item.end_cycle}, planned for {eop}"
-        delivered = sum(chars[:4] == item.chars[:4] for chars, *_ in env.host_sink.packets)
+        delivered = env.times_delivered(item.chars)
         outcomes.append((bit, "twin" if twin else "first", offset, after - before, delivered))
     env.log.info("(bit, copy, flip after EOP, PARITY_ERRORS step, deliveries): %s", outcomes)
     uncounted = [outcome for outcome in outcomes if outcome[3] != 1]
