@@ -773,3 +773,325 @@ A register write and traffic in the same cycle: the write takes effect at the en
 cycle. CTRL and NODE_ADDR are read by the transmitter at the copy choice and by the receivers at
 the destination byte, so a packet already past that point is not affected. A counter write and
 its event in the same cycle leave the counter at 1.
+
+Payload EDAC controller
+-----------------------
+
+The EDAC controller (top ``wwk_edac``) owns a payload memory of 32-bit words. It keeps every
+word in single-port RAM macros with seven check bits of a Hsiao SECDED code, corrects a
+single-bit error on every read, reports a double-bit error, and runs a background scrubber that
+reads every word in turn and writes corrected words back, so single upsets do not pile up into
+double ones. The host reaches the memory through a request port and a response port, and the
+registers through APB4.
+
+.. code-block:: text
+
+    host req -> input stage (two entries, encode) -> issue (hazards, port schedule) -> banks
+                                   scrubber, write-back registers, init sweep ------^     |
+    host rsp <- response buffer <- decode (syndrome, correction, merge of partial writes) <-'
+    APB4 -> registers, counters, error log, injection, interrupt -> irq_o
+
+Ports
+~~~~~
+
+There is one clock and one asynchronous active-low reset, as in the router. A transfer on the
+request or response port happens at a rising edge where valid and ready are both high, and a
+valid once raised stays with its payload until it is taken.
+
+==================  ====  =======  ========================================================
+Port                Dir   Width    Meaning
+==================  ====  =======  ========================================================
+clk_i               in    1        clock, 400 MHz
+rst_ni              in    1        asynchronous reset, active low, released synchronously
+req_i               in    struct   request: write, addr[15:0], wdata[31:0], strb[3:0],
+                                   packed in that order
+req_valid_i         in    1        the host offers ``req_i``
+req_ready_o         out   1        the controller takes it at the rising edge
+rsp_o               out   struct   response: rdata[31:0], corrected, error, packed in that
+                                   order
+rsp_valid_o         out   1        the controller offers ``rsp_o``
+rsp_ready_i         in    1        the host takes it at the rising edge
+apb_req_i           in    struct   as the router's
+apb_rsp_o           out   struct   as the router's
+irq_o               out   1        interrupt, registered
+==================  ====  =======  ========================================================
+
+The request and response structs are type parameters of the top level (``req_t`` and
+``rsp_t``, defaults ``wwk_edac_pkg::edac_req_t`` and ``edac_rsp_t``). ``req_ready_o`` and
+``rsp_valid_o`` are decoded from registers, and no input pin reaches an output in the same
+cycle. The configuration struct ``Cfg`` (type ``wwk_edac_pkg::edac_cfg_t``) holds the build
+options, and ``WWK_TMR_OFF`` removes TMR as in the router.
+
+================  =======  ====================================================================
+Field             Default  Meaning
+================  =======  ====================================================================
+Banks             2        RAM banks, 1, 2 or 4
+BankWords         2048     words per bank, a power of two, the depth of one fakeram7_2048x39
+ScrubStarve       64       cycles a write-back or scrub read waits before it goes before the host
+ScrubPeriodReset  1024     SCRUB_PERIOD after reset
+================  =======  ====================================================================
+
+Requests
+~~~~~~~~
+
+``addr`` is a word address. The memory holds Banks x BankWords words (4,096 in the default
+build), and the bank of a word is the low bits of its address, so consecutive words alternate
+banks. A request is one of these:
+
+=====================  ==================  ===================================================
+Request                Fields used         Response
+=====================  ==================  ===================================================
+read                   write 0, addr       the word's data, corrected if needed
+full write             write 1, strb 0xF   done, the word holds the new data with no error
+partial write          write 1, strb       done, the strobed bytes replaced and the rest kept;
+                       not 0xF             a read-modify-write of the word
+address past memory    any                 error set, no access, nothing counted or logged
+=====================  ==================  ===================================================
+
+A partial write with ``strb`` 0 rewrites the word with its own corrected data. ``wdata`` and
+``strb`` of a read are ignored. Every request gets exactly one response, and responses leave in
+request order. ``rdata`` is 0 in the response of a write and of an address past the memory.
+
+Timing
+~~~~~~
+
+The request port has room for two requests, so ``req_ready_o`` falls one cycle after the
+requests stop leaving. Call the rising edge at which a request is taken edge n. The request
+issues to its bank's port in the next cycle, the bank answers, and the response is decoded and
+written into the response buffer at edge n+2, so ``rsp_valid_o`` is high after edge n+2 and the
+response can be taken at edge n+3 at the earliest. A partial write reads its word in the same
+way and writes the merged word in the cycle that ends at edge n+3, a port cycle reserved for it
+when it issued. The response buffer has four entries, and a request issues only when an entry
+is free for its response, so a host that holds ``rsp_ready_i`` low stops the request port after
+four responses and nothing else waits.
+
+A request issues in the first cycle in which it is the oldest request waiting and none of
+these holds:
+
+* every response buffer entry is taken or promised to an issued request;
+* the port of its bank is reserved for the write of a partial write;
+* its word has a partial write that issued in the previous cycle;
+* a starving write-back or a starving scrub read of its bank waits (see Port schedule);
+* the init sweep has stopped the request port (see Init sweep).
+
+With the response port ready this gives the following figures, which the tests measure:
+
+* Full-word reads and writes are taken at one a cycle on every bank and across banks, with the
+  scrubber off.
+* A read's response is ready to be taken at edge n+3 when no partial write to its bank is in
+  flight, no starving write-back or scrub read of its bank waits, and no earlier request is
+  still waiting.
+* A request waits at most four cycles once it is the oldest: two for a partial write that
+  issued just before it to its bank, and one each for a starving write-back and a starving scrub
+  read of its bank. Its response can then be taken at edge n+7, plus the waits of the requests
+  ahead of it.
+* Partial writes to different words are taken at one every two cycles in one bank, and at two
+  every three cycles when they alternate between banks. A request to the word of a partial
+  write issued just before it waits two cycles.
+
+Errors
+~~~~~~
+
+Each word is stored as 39 bits: bits 31:0 hold the data and bits 38:32 the check bits, of
+which a fixed subset is stored inverted. A syndrome is a single-bit error only when it equals a
+column of the check matrix, and every other non-zero syndrome is uncorrectable. The inverted
+subset is chosen so that a word of all zeros and a word of all ones, as a macro that lost its
+content or a stuck bus would give, both read as uncorrectable. The check matrix and the
+inverted subset are given in the design notes (Payload EDAC controller, SECDED code).
+
+=================================  ====================  =======================  ==============================
+Found by                           Response              Memory                   Report
+=================================  ====================  =======================  ==============================
+read, single-bit error             corrected data,       written back if          CORRECTED_HOST, log,
+                                   corrected set         CTRL.WB_EN (below)       IRQ bit 2
+read, double-bit error             data bits as stored,  unchanged                UNCORRECTABLE, log, IRQ bit 3
+                                   error set
+partial write, single-bit error    corrected set         merged word written      CORRECTED_HOST
+partial write, double-bit error    error set             unchanged, still         UNCORRECTABLE, log, IRQ bit 3
+                                                         uncorrectable
+full write                         done                  new word, error cleared  none
+scrub read, single-bit error       none                  written back             CORRECTED_SCRUB
+scrub read, double-bit error       none                  unchanged                UNCORRECTABLE, log, IRQ bit 3
+=================================  ====================  =======================  ==============================
+
+The log (ERROR_LOG) keeps the first logged error since it was last cleared: its word address,
+whether a scrub read or the host found it, whether it was a double-bit error, and whether a
+partial write found it. Later errors are only counted. When a host access and a scrub read find
+logged errors in the same cycle and the log is empty, the host access is logged.
+
+The write data of a request is encoded as it enters the controller, and words wait for their
+write in encoded form, so an upset of held write data becomes a single-bit error of the stored
+word that a later read corrects. A partial write checks and corrects its held new bytes with
+their own check bits before it merges them. A single-bit error found there is corrected and
+counted in PARITY_ERRORS. A double-bit error there fails the partial write as an uncorrectable
+old word does (error set, nothing written), and counts in PARITY_ERRORS only.
+
+Write-back
+~~~~~~~~~~
+
+Each bank has one write-back register. A single-bit error found by a read with CTRL.WB_EN set,
+or by a scrub read, loads the register of its bank with the corrected word, and the word is
+written in a later free cycle of its bank's port, counted in WB_WRITTEN.
+
+* A write-back is dropped and counted in WB_CANCELLED when a host write, full or partial, to the
+  same word issues after the read that found the error and before the write-back is written.
+  A write-back therefore never overwrites newer data.
+* A correction of a word whose write-back is already waiting is dropped without a count.
+* A correction of a word while the register holds another word is dropped and counted in
+  WB_SKIPPED. The word stays correctable and the next sweep repairs it.
+* A read of a word whose write-back waits reads the stored word again and corrects it again,
+  with the same answer.
+
+Port schedule
+~~~~~~~~~~~~~
+
+Each bank's port makes one access a cycle. When several users want one port, the first in this
+list takes it:
+
+#. the write of a partial write, in the cycle reserved when it issued;
+#. the init sweep;
+#. a starving write-back;
+#. a starving scrub read;
+#. the oldest host request;
+#. a write-back;
+#. a scrub read.
+
+A write-back or scrub read starves after it has waited ScrubStarve cycles. Reserved writes
+still go first, and at most two cycles in a row of one bank are reserved. A write-back is
+therefore written, and a scrub read issued, within ScrubStarve + 3 cycles after it is loaded or
+raised, while the init sweep does not run. A scrub read also waits, as a host request does,
+while its word has a partial write that issued in the previous cycle.
+
+Scrubber
+~~~~~~~~
+
+The scrubber runs while CTRL.SCRUB_EN is set, SCRUB_PERIOD is not 0 and the init sweep does not
+run. It raises one read request every SCRUB_PERIOD cycles, for the word at SCRUB_POSITION, and
+a request that still waits when the next one is due is not doubled. SCRUB_POSITION steps when
+the read issues and walks every word of every bank in address order. SWEEPS counts the
+issued reads of the last word. A full sweep takes Banks x BankWords x SCRUB_PERIOD cycles when
+the host leaves room.
+
+A write to SCRUB_PERIOD takes effect at once. When the cycles counted since the last request
+already reach the new period, the next request is raised in the next cycle. Stopping the
+scrubber (SCRUB_EN cleared or SCRUB_PERIOD 0) withdraws a waiting request and restarts the count,
+and SCRUB_POSITION is kept. A scrub read already issued completes.
+
+Init sweep
+~~~~~~~~~~
+
+The init sweep writes the all-zero data word with its check bits into every word, all banks
+in parallel, one word of each bank a cycle, so it takes BankWords cycles. It runs after every
+reset, and again when software writes 1 to CTRL.INIT_START. STATUS.INIT_BUSY is high from the
+start until the last word is written, and the request port is not ready meanwhile. When the
+sweep ends, IRQ bit 4 is set and the request port is ready again in the next cycle.
+
+A start by software in mid-traffic goes as follows:
+
+* The write is performed in its APB setup cycle. A request taken at or before the end of that
+  cycle is served from the memory before the sweep. ``req_ready_o`` is low from the next cycle.
+* The scrubber's waiting request is withdrawn, and write-backs are no longer written.
+* Requests already taken issue as usual, and scrub reads already issued complete. When none is
+  left, every write-back register is emptied, each counted in WB_CANCELLED, and the sweep
+  starts. A host that holds ``rsp_ready_i`` low can delay this, because a request issues only
+  with a free response entry.
+* Responses wait in the response buffer as usual.
+
+A write of INIT_START while INIT_BUSY is set has no effect. The sweep keeps SCRUB_POSITION,
+the counters and the log. After it every word reads as 0 with no error. Each bank's words are
+written in address order, one a cycle. After reset, word i of every bank is written at rising
+edge r + i, where r is the first rising edge at which ``rst_ni`` is high. INIT_BUSY falls at
+edge r + BankWords - 1, and the first request can be taken at edge r + BankWords.
+
+Error injection
+~~~~~~~~~~~~~~~
+
+INJECT_DATA and INJECT_CHECK hold flip masks of the 32 data bits and the 7 stored check bits,
+and INJECT_ARM arms them. The first host write, full or partial, taken while armed is marked and
+clears the arm at the same edge, so exactly one word is hit and it is the word of that write.
+The marked write's stored word is XORed with {INJECT_CHECK, INJECT_DATA} as it is written: the
+encoded new data of a full write, the merged word of a partial write. A partial write that fails
+writes nothing, and its injection is spent. The masks are read when the word is written, so they
+must not be changed between arming and the marked write's response. A request taken in the
+APB setup cycle that arms is not marked. Reads are never marked.
+
+Concurrent requests
+~~~~~~~~~~~~~~~~~~~
+
+* A host access and a scrub read of the same word are ordered by the cycle in which each
+  issues. A scrub read that issues before a host write finds the old word, and a write-back it
+  loads is dropped by the host write.
+* A write-back and a host write of the same word: a host write that issues after the read that
+  found the error cancels the write-back, whichever comes first at the port. A write-back that is
+  written before the host write issues is overwritten by it.
+* The init sweep and traffic: as in Init sweep above.
+* An APB clear (ERROR_LOG, IRQ_STATUS, a counter) in the cycle of an event: the clear goes first,
+  so the event is logged, its bit stays set and the counter holds the event's count.
+* SCRUB_PERIOD written mid-sweep: as in Scrubber above. The sweep goes on from SCRUB_POSITION.
+* INJECT_ARM written and a host write taken in the same cycle: the write is not marked. A write
+  of 0 to INJECT_ARM in the cycle a marked write is taken leaves the write marked.
+
+Reset
+~~~~~
+
+While ``rst_ni`` is low ``req_ready_o``, ``rsp_valid_o``, PREADY and ``irq_o`` are low. A reset
+drops every request taken and every response not yet given, and their responses are never
+given. The registers, counters, log, scrub position and write-back registers take their reset
+values. The macros keep their words, but the init sweep that follows overwrites them. Register
+accesses work from the first cycle after reset (an access cycle with no transfer set up is taken
+as a setup cycle, as in the router), and the request port from the end of the init sweep.
+
+Registers
+~~~~~~~~~
+
+The register rules of the router apply, as in the dual-network interface: 32-bit registers at
+12-bit byte addresses (``paddr[1:0]`` is ignored), byte lanes by PSTRB, writes to read-only
+registers ignored, an unmapped address reads 0 with PSLVERR, and the APB timing of the router.
+Counters are 16 bits, saturate at 0xFFFF and are cleared by a write with at least one strobe set.
+A clear in the same cycle as an event leaves the event's count.
+
+======  ==================  ============  ===========  ==========================================
+Offset  Name                Access        Reset        Fields
+======  ==================  ============  ===========  ==========================================
+0x000   ID                  RO            0x57454301   identification
+0x004   CTRL                RW            0x3          bit 0 SCRUB_EN, bit 1 WB_EN, bit 8
+                                                       INIT_START (write 1 starts, reads 0)
+0x008   STATUS              RO            -            bit 0 INIT_BUSY, bit 1 log valid, bits
+                                                       7:4 write-back waiting, one per bank
+0x00C   BUILD               RO            -            7:0 Banks, 15:8 log2 BankWords, 23:16
+                                                       ScrubStarve, bit 24 TMR built
+0x010   SCRUB_PERIOD        RW            1024         15:0 cycles between scrub reads, 0 stops
+0x014   SCRUB_POSITION      RO            0            15:0 word address of the next scrub read
+0x018   ERROR_LOG           RO, W clears  0            15:0 word address, 16 double-bit error, 17
+                                                       found by the scrubber, 18 found by a
+                                                       partial write, 31 valid; a write with
+                                                       bit 31 set clears it
+0x01C   INJECT_DATA         RW            0            31:0 data flip mask
+0x020   INJECT_CHECK        RW            0            6:0 check flip mask
+0x024   INJECT_ARM          RW            0            bit 0 armed, write 1 arms, write 0 disarms
+0x028   IRQ_STATUS          W1C           0            interrupt causes, see below
+0x02C   IRQ_ENABLE          RW            0            same bits as IRQ_STATUS
+0x040   SWEEPS              RO, W clears  0            finished scrub sweeps
+0x044   CORRECTED_HOST      RO, W clears  0            single-bit errors found by host accesses
+0x048   CORRECTED_SCRUB     RO, W clears  0            single-bit errors found by scrub reads
+0x04C   UNCORRECTABLE       RO, W clears  0            double-bit errors found by any read
+0x050   WB_WRITTEN          RO, W clears  0            write-backs written
+0x054   WB_SKIPPED          RO, W clears  0            corrections not written back, register full
+0x058   WB_CANCELLED        RO, W clears  0            write-backs dropped by a host write or the
+                                                       init sweep
+0x05C   PARITY_ERRORS       RO, W clears  0            failed checks of protected registers and of
+                                                       held write data
+0x060   DISAGREE_0          RO, W clears  0            cycles in which replica 0 disagreed
+0x064   DISAGREE_1          RO, W clears  0            the same for replica 1
+0x068   DISAGREE_2          RO, W clears  0            the same for replica 2
+======  ==================  ============  ===========  ==========================================
+
+Counters that can step by more than one in a cycle (WB_WRITTEN, WB_SKIPPED, WB_CANCELLED,
+PARITY_ERRORS) add the number of events of that cycle. Interrupt causes, by bit of IRQ_STATUS:
+0 replica disagreement, 1 parity error, 2 single-bit error found by a read, 3 double-bit error
+found by any read or partial write, 4 init sweep done. A bit is set by its event and stays set
+until it is written with one. ``irq_o`` is the registered OR of IRQ_STATUS AND IRQ_ENABLE, so
+it follows an event by two cycles. The event of an error is the decode cycle of the read, the
+cycle before its response is valid. Replica disagreements are counted one cycle after the
+upset. CTRL.WB_EN is read in the decode cycle of each read, and CTRL.SCRUB_EN from the cycle
+after its write. PPROT is ignored.
