@@ -29,6 +29,7 @@ include tools/tools.mk
 include dv/dv.mk
 include dv/unit/allocator/allocator.mk
 include dv/unit/route_table/route_table.mk
+include dv/unit/secded/secded.mk
 include formal/formal.mk
 include dv/mutants/mutants.mk
 include formal/murphi/model.mk
@@ -99,7 +100,7 @@ elab: $(addprefix $(BUILD)/elab/,$(BUILDS) $(DUAL_NET_BUILDS))
 # TESTS
 test: test-top test-notmr test-notc test-units test-model test-dn test-dn-notmr test-dn-small test-dn-model test-dn-sys synth
 
-test-units: alloc-test table-test
+test-units: alloc-test table-test secded-test
 
 test-model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model

@@ -14,3 +14,6 @@ lint_off -rule SYNCASYNCNET -file "*rtl/wwk_dual_net.sv" -match "*rst_ni*"
 // The dual-network interface takes only the character and APB types from the router's package,
 // so the router's sizes and configuration are unused in its builds.
 lint_off -rule UNUSEDPARAM -file "*rtl/wwk_pkg.sv"
+
+// The init word of the EDAC code is unused in the router's builds.
+lint_off -rule UNUSEDPARAM -file "*rtl/wwk_secded_pkg.sv" -match "*HsiaoZero*"

@@ -1,5 +1,6 @@
 rtl/wwk_pkg.sv
 rtl/wwk_config_pkg.sv
+rtl/wwk_hsiao_pkg.sv
 rtl/wwk_secded_pkg.sv
 rtl/wwk_tmr_reg.sv
 rtl/wwk_parity_reg.sv

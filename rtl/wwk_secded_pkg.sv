@@ -1,4 +1,4 @@
-// SECDED code of the routing table words.
+// SECDED codes of the routing table words and of the EDAC payload words.
 package wwk_secded_pkg;
 
   // SIZES
@@ -97,6 +97,92 @@ package wwk_secded_pkg;
     result.data         = result.word[DataW-1:0];
     result.single_error = parity_error && syndrome <= syndrome_t'(LastPosition);
     result.double_error = parity_error ? syndrome > syndrome_t'(LastPosition) : syndrome != '0;
+    return result;
+  endfunction
+
+  // HSIAO CODE OF THE PAYLOAD WORDS
+  // The check matrix comes from the generated table. The word is {check bits as stored, data}.
+  localparam int unsigned HsiaoDataW = wwk_hsiao_pkg::HsiaoDataW;
+  localparam int unsigned HsiaoCheckW = wwk_hsiao_pkg::HsiaoCheckW;
+  localparam int unsigned HsiaoCodeW = HsiaoDataW + HsiaoCheckW;
+
+  typedef logic [HsiaoDataW-1:0] hsiao_data_t;
+  typedef logic [HsiaoCheckW-1:0] hsiao_check_t;
+  typedef logic [HsiaoCodeW-1:0] hsiao_code_t;
+  typedef hsiao_data_t [HsiaoCheckW-1:0] hsiao_row_table_t;
+  typedef hsiao_check_t [HsiaoCodeW-1:0] hsiao_column_table_t;
+
+  typedef struct packed {
+    hsiao_code_t code;          // corrected codeword, check bits as stored
+    hsiao_data_t data;          // corrected data, the stored bits on a double error
+    logic        single_error;
+    logic        double_error;
+  } hsiao_decode_t;
+
+  // Check bit r covers the data bits whose column has bit r set.
+  function automatic hsiao_row_table_t hsiao_rows();
+    hsiao_row_table_t rows;
+
+    for (int unsigned row = 0; row < HsiaoCheckW; row++) begin
+      for (int unsigned index = 0; index < HsiaoDataW; index++) begin
+        rows[row][index] = wwk_hsiao_pkg::HsiaoColumn[index][row];
+      end
+    end
+    return rows;
+  endfunction
+
+  localparam hsiao_row_table_t HsiaoRow = hsiao_rows();
+
+  // Columns of the whole word: the data columns, then a unit vector per check bit
+  function automatic hsiao_column_table_t hsiao_code_columns();
+    hsiao_column_table_t columns;
+
+    for (int unsigned index = 0; index < HsiaoDataW; index++) begin
+      columns[index] = wwk_hsiao_pkg::HsiaoColumn[index];
+    end
+    for (int unsigned row = 0; row < HsiaoCheckW; row++) begin
+      columns[HsiaoDataW+row] = hsiao_check_t'(1 << row);
+    end
+    return columns;
+  endfunction
+
+  localparam hsiao_column_table_t HsiaoCodeColumn = hsiao_code_columns();
+
+  // ENCODE
+  function automatic hsiao_code_t hsiao_encode(hsiao_data_t data);
+    hsiao_check_t check;
+
+    for (int unsigned row = 0; row < HsiaoCheckW; row++) begin
+      check[row] = ^(data & HsiaoRow[row]);
+    end
+    return {check ^ wwk_hsiao_pkg::HsiaoInvert, data};
+  endfunction
+
+  localparam hsiao_code_t HsiaoZero = hsiao_encode('0);  // init word
+
+  // DECODE
+  // Syndrome trees, then one compare with its column per word bit. Only a syndrome equal to a
+  // column is corrected. Every other non-zero syndrome is a double error, also the odd-weight
+  // ones that a plain Hsiao decoder would take as single errors, such as that of a word of all
+  // ones.
+  function automatic hsiao_decode_t hsiao_decode(hsiao_code_t code);
+    hsiao_check_t  syndrome;
+    hsiao_code_t   flip;
+    hsiao_decode_t result;
+
+    for (int unsigned row = 0; row < HsiaoCheckW; row++) begin
+      syndrome[row] = ^(code[HsiaoDataW-1:0] & HsiaoRow[row]) ^ code[HsiaoDataW+row]
+          ^ wwk_hsiao_pkg::HsiaoInvert[row];
+    end
+
+    for (int unsigned index = 0; index < HsiaoCodeW; index++) begin
+      flip[index] = syndrome == HsiaoCodeColumn[index];
+    end
+
+    result.code         = code ^ flip;
+    result.data         = result.code[HsiaoDataW-1:0];
+    result.single_error = |flip;
+    result.double_error = syndrome != '0 && !(|flip);
     return result;
   endfunction
 

@@ -14,13 +14,18 @@ module wwk_sram_sp #(
 
 `ifdef SYNTHESIS
 
-  // ASAP7 MACRO
-  localparam int unsigned MacroWords = 256;
-  localparam int unsigned MacroWidth = 32;
-  localparam int unsigned MacroAddrW = 8;
+  // ASAP7 MACROS
+  // The smallest macro that holds the size: 256x32 for the router and the interface, 2048x39
+  // for the EDAC banks.
+  localparam bit Small = Words <= 256 && Width <= 32;
+  localparam int unsigned MacroWords = Small ? 256 : 2048;
+  localparam int unsigned MacroWidth = Small ? 32 : 39;
+  localparam int unsigned MacroAddrW = $clog2(MacroWords);
 
   if (Words > MacroWords || Width > MacroWidth) begin : gen_size_check
-    $error("wwk_sram_sp: %0d x %0d does not fit fakeram7_256x32", Words, Width);
+    $error(
+        "wwk_sram_sp: %0d x %0d fits neither fakeram7_256x32 nor fakeram7_2048x39", Words, Width
+    );
   end
 
   logic [MacroAddrW-1:0] macro_addr;
@@ -34,14 +39,25 @@ module wwk_sram_sp #(
     macro_wdata[Width-1:0] = wdata_i;
   end
 
-  fakeram7_256x32 u_macro (
-      .clk    (clk_i),
-      .ce_in  (ce_i),
-      .we_in  (we_i),
-      .addr_in(macro_addr),
-      .wd_in  (macro_wdata),
-      .rd_out (macro_rdata)
-  );
+  if (Small) begin : gen_macro
+    fakeram7_256x32 u_macro (
+        .clk    (clk_i),
+        .ce_in  (ce_i),
+        .we_in  (we_i),
+        .addr_in(macro_addr),
+        .wd_in  (macro_wdata),
+        .rd_out (macro_rdata)
+    );
+  end else begin : gen_macro
+    fakeram7_2048x39 u_macro (
+        .clk    (clk_i),
+        .ce_in  (ce_i),
+        .we_in  (we_i),
+        .addr_in(macro_addr),
+        .wd_in  (macro_wdata),
+        .rd_out (macro_rdata)
+    );
+  end
 
   assign rdata_o = macro_rdata[Width-1:0];
 

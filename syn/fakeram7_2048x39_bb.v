@@ -1,0 +1,10 @@
+// Port list of the ASAP7 2048x39 single-port RAM macro, for elaboration as a black box.
+module fakeram7_2048x39 (
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [10:0] addr_in,
+    input  wire [38:0] wd_in,
+    output wire [38:0] rd_out
+);
+endmodule
