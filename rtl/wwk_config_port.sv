@@ -39,25 +39,38 @@ module wwk_config_port #(
   wwk_config_pkg::access_rsp_t       apb_access_rsp;
   wwk_config_pkg::access_req_t       cmd_access_req;
   wwk_config_pkg::access_rsp_t       cmd_access_rsp;
+  logic                              apb_error;
   logic                        [1:0] apb_tmr_err;
   logic                        [1:0] cmd_tmr_err;
   logic                        [1:0] regs_tmr_err;
 
-  wwk_config_apb #(
-      .Cfg         (Cfg),
-      .apb_req_t   (apb_req_t),
-      .apb_rsp_t   (apb_rsp_t),
-      .access_req_t(wwk_config_pkg::access_req_t),
-      .access_rsp_t(wwk_config_pkg::access_rsp_t)
+  // APB goes first in the register file, so a register access is performed in its setup cycle.
+  // A table-window access is offered again in every access cycle until the table has answered,
+  // and the register file keeps it from being issued twice.
+  wwk_apb_slave #(
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t),
+      .TmrEnable(Cfg.TmrEnable),
+      .AddrW    (wwk_config_pkg::AddrW),
+      .DataW    (wwk_config_pkg::DataW),
+      .StrbW    (wwk_config_pkg::StrbW)
   ) u_apb (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .apb_req_i   (apb_req_i),
-      .apb_rsp_o   (apb_rsp_o),
-      .access_req_o(apb_access_req),
-      .access_rsp_i(apb_access_rsp),
-      .tmr_err_o   (apb_tmr_err)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .apb_req_i(apb_req_i),
+      .apb_rsp_o(apb_rsp_o),
+      .valid_o  (apb_access_req.valid),
+      .write_o  (apb_access_req.write),
+      .addr_o   (apb_access_req.addr),
+      .wdata_o  (apb_access_req.wdata),
+      .strb_o   (apb_access_req.strb),
+      .done_i   (apb_access_rsp.done),
+      .rdata_i  (apb_access_rsp.rdata),
+      .error_i  (apb_error),
+      .tmr_err_o(apb_tmr_err)
   );
+
+  assign apb_error = apb_access_rsp.addr_error || apb_access_rsp.table_error;
 
   wwk_config_cmd #(
       .Cfg         (Cfg),

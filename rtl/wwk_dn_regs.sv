@@ -84,38 +84,36 @@ module wwk_dn_regs
     return value;
   endfunction
 
-  logic  [NumTmr-1:0][1:0] tmr_pairs;
-  logic  [       1:0]      own_pairs;
+  logic [NumTmr-1:0][1:0] tmr_pairs;
+  logic [       1:0]      own_pairs;
 
   // APB ACCESS
-  // A transfer is performed in its setup cycle. An access cycle that finds no answer pending,
-  // which only an upset of PREADY can cause, performs it again.
-  logic                    ready_q;
-  logic                    setup;
-  logic                    retry;
-  logic                    access;
-  logic                    write;
-  word_t                   word;
-  logic  [FieldW-1:0]      write_mask;
-  logic  [FieldW-1:0]      write_ones;
+  localparam int unsigned StrbW = DataW / 8;
 
-  assign setup  = apb_req_i.psel && !apb_req_i.penable;
-  assign retry  = apb_req_i.psel && apb_req_i.penable && !ready_q;
-  assign access = setup || retry;
-  assign write  = access && apb_req_i.pwrite;
-  assign word   = apb_req_i.paddr[OffsetW-1:2];
+  logic                access;
+  logic                access_write;
+  logic  [OffsetW-1:0] access_addr;
+  data_t               access_wdata;
+  logic  [  StrbW-1:0] access_strb;
+  logic                write;
+  word_t               word;
+  logic  [ FieldW-1:0] write_mask;
+  logic  [ FieldW-1:0] write_ones;
+
+  assign write = access && access_write;
+  assign word  = access_addr[OffsetW-1:2];
 
   always_comb begin
     for (int bit_index = 0; bit_index < FieldW; bit_index++) begin
-      write_mask[bit_index] = apb_req_i.pstrb[bit_index/8];
+      write_mask[bit_index] = access_strb[bit_index/8];
     end
   end
 
-  assign write_ones = apb_req_i.pwdata[FieldW-1:0] & write_mask;
+  assign write_ones = access_wdata[FieldW-1:0] & write_mask;
 
-  // Protection attributes are not checked.
-  (* maybe_unused *) logic unused_pprot;
-  assign unused_pprot = ^apb_req_i.pprot;
+  // The byte offset and the upper half of the write data reach no register.
+  (* maybe_unused *) logic unused_access;
+  assign unused_access = ^{access_addr[1:0], access_wdata[DataW-1:FieldW]};
 
   // DECODE
   logic is_counter;
@@ -124,7 +122,7 @@ module wwk_dn_regs
 
   assign is_counter = word >= RegCounterFirst && word <= RegCounterLast;
   assign mapped = word <= RegIrqEnable || is_counter;
-  assign clear_write = write && |apb_req_i.pstrb;
+  assign clear_write = write && |access_strb;
 
   // CONTROL REGISTERS
   logic [   NumNets-1:0] net_enable_q;
@@ -165,8 +163,8 @@ module wwk_dn_regs
         end
         RegAgePeriod: begin
           // The clamp applies to the stored byte, so a write without lane 0 keeps the value.
-          if (apb_req_i.pstrb[0]) begin
-            age_period_d = age_clamp(apb_req_i.pwdata[AgePeriodW-1:0]);
+          if (access_strb[0]) begin
+            age_period_d = age_clamp(access_wdata[AgePeriodW-1:0]);
           end
         end
         RegIrqEnable: begin
@@ -456,39 +454,32 @@ module wwk_dn_regs
     endcase
   end
 
-  // RESPONSE
-  // PREADY decides when the host's transfer ends, so it is voted. Read data and error are data.
-  logic  error_q;
-  data_t rdata_q;
-
-  wwk_tmr_reg #(
-      .Width     (1),
-      .TmrEnable (Cfg.TmrEnable),
-      .ResetValue(1'b0)
-  ) u_ready (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .d_i       (access),
-      .q_o       (ready_q),
-      .disagree_o(tmr_pairs[7])
+  // APB FRONT END
+  // Every access is answered in the cycle it is offered, so a transfer is performed in its setup
+  // cycle. An access cycle that finds no answer pending, which only an upset of PREADY can cause,
+  // performs it again.
+  wwk_apb_slave #(
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t),
+      .TmrEnable(Cfg.TmrEnable),
+      .AddrW    (OffsetW),
+      .DataW    (DataW),
+      .StrbW    (StrbW)
+  ) u_apb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .apb_req_i(apb_req_i),
+      .apb_rsp_o(apb_rsp_o),
+      .valid_o  (access),
+      .write_o  (access_write),
+      .addr_o   (access_addr),
+      .wdata_o  (access_wdata),
+      .strb_o   (access_strb),
+      .done_i   (access),
+      .rdata_i  (mapped ? read_word : '0),
+      .error_i  (!mapped),
+      .tmr_err_o(tmr_pairs[7])
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rdata_q <= '0;
-      error_q <= 1'b0;
-    end else if (access) begin
-      rdata_q <= mapped ? read_word : '0;
-      error_q <= !mapped;
-    end
-  end
-
-  always_comb begin
-    apb_rsp_o         = '0;
-    apb_rsp_o.pready  = ready_q;
-    apb_rsp_o.prdata  = rdata_q;
-    apb_rsp_o.pslverr = ready_q && error_q;
-  end
 
   always_comb begin
     own_pairs = '0;
@@ -499,10 +490,6 @@ module wwk_dn_regs
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic access_phase;
-
-  assign access_phase = apb_req_i.psel && apb_req_i.penable;
-
   initial begin
     assert (Cfg.AgeMax >= 1 && Cfg.AgeMax < 2 ** AgePeriodW)
     else $fatal(1, "AgeMax must fit AGE_PERIOD");
@@ -510,21 +497,10 @@ module wwk_dn_regs
     else $fatal(1, "AgeTickCycles must lie in 2 to 65535 to fit BUILD");
   end
 
-  // APB handshake
-  ready_phase_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_rsp_o.pready |-> access_phase)
-  else $error("PREADY outside the access phase");
-
-  error_ready_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_rsp_o.pslverr |-> apb_rsp_o.pready)
-  else $error("PSLVERR without PREADY");
-
-  setup_access_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) setup |=> access_phase)
-  else $error("setup phase not followed by an access phase");
-
+  // APB timing
   first_access_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) setup |=> apb_rsp_o.pready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_req_i.psel && !apb_req_i.penable |=> apb_rsp_o.pready)
   else $error("transfer not answered in its first access cycle");
 
   reset_ready_a :

@@ -2,6 +2,7 @@ rtl/wwk_pkg.sv
 rtl/wwk_dn_pkg.sv
 rtl/wwk_tmr_reg.sv
 rtl/wwk_parity_reg.sv
+rtl/wwk_apb_slave.sv
 rtl/wwk_sram_sp.sv
 rtl/wwk_dn_link_out.sv
 rtl/wwk_dn_tx.sv

@@ -14,7 +14,7 @@ rtl/wwk_alloc_grant.sv
 rtl/wwk_allocator.sv
 rtl/wwk_crossbar.sv
 rtl/wwk_output_port.sv
-rtl/wwk_config_apb.sv
+rtl/wwk_apb_slave.sv
 rtl/wwk_config_regs.sv
 rtl/wwk_config_cmd.sv
 rtl/wwk_config_port.sv
