@@ -20,6 +20,14 @@ DEFINES_dn :=
 DEFINES_dn_notmr := WWK_TMR_OFF
 DUAL_NET_FILES := $(shell cat $(DUAL_NET_F))
 
+# Two shipped builds of the payload EDAC controller: default and TMR removed
+EDAC_RTL_TOP := wwk_edac
+EDAC_F := rtl/wwk_edac.f
+EDAC_BUILDS := edac edac_notmr
+DEFINES_edac :=
+DEFINES_edac_notmr := WWK_TMR_OFF
+EDAC_FILES := $(shell cat $(EDAC_F))
+
 RTL_FILES := $(shell cat $(RTL_F))
 
 # Prerequisites that depend on the build name are expanded a second time.
@@ -47,14 +55,16 @@ ci: lint elab test coverage formal mutants
 # LINT
 lint: lint-verilator lint-slang lint-format
 
-lint-verilator: $(addprefix $(BUILD)/lint/verilator-,$(BUILDS) $(DUAL_NET_BUILDS))
-lint-slang: $(addprefix $(BUILD)/lint/slang-,$(BUILDS) $(DUAL_NET_BUILDS))
+lint-verilator: $(addprefix $(BUILD)/lint/verilator-,$(BUILDS) $(DUAL_NET_BUILDS) $(EDAC_BUILDS))
+lint-slang: $(addprefix $(BUILD)/lint/slang-,$(BUILDS) $(DUAL_NET_BUILDS) $(EDAC_BUILDS))
 
 # Each shipped build has its own file list, which sets the build's defines.
 build_list = $(if $(filter default,$(1)),$(RTL_F),$(if $(filter dn,$(1)),$(DUAL_NET_F),\
-	$(if $(filter dn_%,$(1)),rtl/wwk_dual_net_$(1:dn_%=%).f,rtl/wwk_router_$(1).f)))
-build_top = $(if $(filter dn%,$(1)),$(DUAL_NET_TOP),$(TOP))
-build_files = $(if $(filter dn%,$(1)),$(DUAL_NET_FILES),$(RTL_FILES))
+	$(if $(filter dn_%,$(1)),rtl/wwk_dual_net_$(1:dn_%=%).f,$(if $(filter edac,$(1)),$(EDAC_F),\
+	$(if $(filter edac_%,$(1)),rtl/wwk_edac_$(1:edac_%=%).f,rtl/wwk_router_$(1).f)))))
+build_top = $(if $(filter dn%,$(1)),$(DUAL_NET_TOP),$(if $(filter edac%,$(1)),$(EDAC_RTL_TOP),$(TOP)))
+build_files = $(if $(filter dn%,$(1)),$(DUAL_NET_FILES),\
+	$(if $(filter edac%,$(1)),$(EDAC_FILES),$(RTL_FILES)))
 
 $(BUILD)/lint/verilator-%: $$(call build_files,$$*) rtl/lint.vlt
 	@mkdir -p $(dir $@)
@@ -95,7 +105,7 @@ $(BUILD)/lint/format: $(FORMAT_LISTS) $(FORMAT_FILES) $(FORMAT_FLAGS)
 	@touch $@
 
 # ELABORATION
-elab: $(addprefix $(BUILD)/elab/,$(BUILDS) $(DUAL_NET_BUILDS))
+elab: $(addprefix $(BUILD)/elab/,$(BUILDS) $(DUAL_NET_BUILDS) $(EDAC_BUILDS))
 
 # TESTS
 test: test-top test-notmr test-notc test-units test-model test-dn test-dn-notmr test-dn-small test-dn-model test-dn-sys synth

@@ -17,3 +17,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/wwk_pkg.sv"
 
 // The init word of the EDAC code is unused in the router's builds.
 lint_off -rule UNUSEDPARAM -file "*rtl/wwk_secded_pkg.sv" -match "*HsiaoZero*"
+
+// Assertions of the EDAC top level use rst_ni in their disable clause and reset check too.
+lint_off -rule SYNCASYNCNET -file "*rtl/wwk_edac.sv" -match "*rst_ni*"

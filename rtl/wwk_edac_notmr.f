@@ -1,0 +1,2 @@
++define+WWK_TMR_OFF
+-f rtl/wwk_edac.f
