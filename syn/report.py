@@ -28,7 +28,14 @@ DUAL_NET_UNITS = [
     ("Host merge", "wwk_dn_merge", "u_merge"),
     ("Registers", "wwk_dn_regs", "u_regs"),
 ]
-BLOCK_UNITS = {"wwk_router": ROUTER_UNITS, "wwk_dual_net": DUAL_NET_UNITS}
+EDAC_UNITS = [
+    ("Issue stage", "wwk_edac_issue", "u_issue"),
+    ("Decode", "wwk_edac_decode", "u_decode"),
+    ("Scrubber", "wwk_edac_scrub", "u_scrub"),
+    ("Response buffer", "wwk_edac_rsp", "u_rsp"),
+    ("Registers", "wwk_edac_regs", "u_regs"),
+]
+BLOCK_UNITS = {"wwk_router": ROUTER_UNITS, "wwk_dual_net": DUAL_NET_UNITS, "wwk_edac": EDAC_UNITS}
 UNITS = ROUTER_UNITS
 TOP_LABEL = "Top-level wiring"
 
@@ -461,7 +468,7 @@ def main():
     UNITS = BLOCK_UNITS[args.top]
     if args.out:
         args.out.unlink(missing_ok=True)
-    macros = args.macro or ["fakeram7_256x32"]
+    macros = args.macro or ["fakeram7_256x32", "fakeram7_2048x39"]
     tmr_dir = args.dir / args.tmr
     plain_dir = args.dir / args.plain
     verdicts = Verdicts(read_known(args.known))
@@ -477,7 +484,7 @@ def main():
     ratio_verdict = verdicts.judge("tmr_ratio", ratio > TMR_BUDGET,
                                    f"TMR build {ratio:.3f} times the plain build, the budget is "
                                    f"at most {TMR_BUDGET:.2f}")
-    out.append("Standard cells, table macro excluded (flat runs)")
+    out.append("Standard cells, macros excluded (flat runs)")
     out.append(f"  {args.tmr:<10} {tmr_cells:7d}   budget under {CELL_BUDGET}: {cell_verdict}")
     out.append(f"  {args.plain:<10} {plain_cells:7d}")
     out.append(f"  ratio      {ratio:7.3f}   budget at most {TMR_BUDGET:.2f}: {ratio_verdict}")
