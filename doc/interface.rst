@@ -826,9 +826,11 @@ options, and ``WWK_TMR_OFF`` removes TMR as in the router.
 Field             Default  Meaning
 ================  =======  ====================================================================
 Banks             2        RAM banks, 1, 2 or 4
-BankWords         2048     words per bank, a power of two, the depth of one fakeram7_2048x39
-ScrubStarve       64       cycles a write-back or scrub read waits before it goes before the host
-ScrubPeriodReset  1024     SCRUB_PERIOD after reset
+BankWords         2048     words per bank, a power of two from 2 on, the depth of one
+                           fakeram7_2048x39; Banks x BankWords is at most 65,536
+ScrubStarve       64       cycles a write-back or scrub read waits before it goes before the
+                           host, 2 to 255
+ScrubPeriodReset  1024     SCRUB_PERIOD after reset, below 65,536
 ================  =======  ====================================================================
 
 Requests
@@ -849,8 +851,9 @@ address past memory    any                 error set, no access, nothing counted
 =====================  ==================  ===================================================
 
 A partial write with ``strb`` 0 rewrites the word with its own corrected data. ``wdata`` and
-``strb`` of a read are ignored. Every request gets exactly one response, and responses leave in
-request order. ``rdata`` is 0 in the response of a write and of an address past the memory.
+``strb`` of a read are ignored. A request to an address past the memory issues and answers as a
+read would, but uses no bank port. Every request gets exactly one response, and responses leave
+in request order. ``rdata`` is 0 in the response of a write and of an address past the memory.
 
 Timing
 ~~~~~~
@@ -871,13 +874,16 @@ these holds:
 * every response buffer entry is taken or promised to an issued request;
 * the port of its bank is reserved for the write of a partial write;
 * its word has a partial write that issued in the previous cycle;
-* a starving write-back or a starving scrub read of its bank waits (see Port schedule);
-* the init sweep has stopped the request port (see Init sweep).
+* a starving write-back or a starving scrub read of its bank waits (see Port schedule).
+
+The init sweep stops the request port from taking requests, but a request already taken still
+issues by these rules (see Init sweep).
 
 With the response port ready this gives the following figures, which the tests measure:
 
 * Full-word reads and writes are taken at one a cycle on every bank and across banks, with the
-  scrubber off.
+  scrubber off and no write-back waiting. A write-back that starves behind such traffic costs
+  the host one cycle.
 * A read's response is ready to be taken at edge n+3 when no partial write to its bank is in
   flight, no starving write-back or scrub read of its bank waits, and no earlier request is
   still waiting.
@@ -924,7 +930,9 @@ write in encoded form, so an upset of held write data becomes a single-bit error
 word that a later read corrects. A partial write checks and corrects its held new bytes with
 their own check bits before it merges them. A single-bit error found there is corrected and
 counted in PARITY_ERRORS. A double-bit error there fails the partial write as an uncorrectable
-old word does (error set, nothing written), and counts in PARITY_ERRORS only.
+old word does (error set, nothing written), and counts in PARITY_ERRORS only. Errors of held
+write data set IRQ bit 1 only and are never logged, and the ``corrected`` bit of a response
+reports the stored word only.
 
 Write-back
 ~~~~~~~~~~
@@ -939,6 +947,11 @@ written in a later free cycle of its bank's port, counted in WB_WRITTEN.
 * A correction of a word whose write-back is already waiting is dropped without a count.
 * A correction of a word while the register holds another word is dropped and counted in
   WB_SKIPPED. The word stays correctable and the next sweep repairs it.
+* A correction is judged in its decode cycle, in this order: the same word as the waiting
+  write-back is dropped without a count (also when that write-back is written in this cycle), a
+  register that still holds another word at the end of the cycle skips it, and a host write to
+  its word that issues in this cycle cancels it. A register that is written or cancelled in this
+  cycle is free for the correction.
 * A read of a word whose write-back waits reads the stored word again and corrects it again,
   with the same answer.
 
@@ -957,10 +970,14 @@ list takes it:
 #. a scrub read.
 
 A write-back or scrub read starves after it has waited ScrubStarve cycles. Reserved writes
-still go first, and at most two cycles in a row of one bank are reserved. A write-back is
-therefore written, and a scrub read issued, within ScrubStarve + 3 cycles after it is loaded or
-raised, while the init sweep does not run. A scrub read also waits, as a host request does,
-while its word has a partial write that issued in the previous cycle.
+still go first, and at most two cycles in a row of one bank are reserved, so a starving
+write-back takes its port within three cycles, and a starving scrub read within four when a
+starving write-back of its bank goes first. A write-back loaded at edge L is therefore written
+at edge L + ScrubStarve + 3 at the latest, and a scrub read raised at edge R issues in the cycle
+that ends at edge R + ScrubStarve + 4 at the latest, while the init sweep is not started. A scrub
+read also waits, as a host request does, while its word has a partial write that issued in the
+previous cycle, and a starving scrub read holds the host requests of its bank back also in such
+a cycle.
 
 Scrubber
 ~~~~~~~~
@@ -972,8 +989,9 @@ the read issues and walks every word of every bank in address order. SWEEPS coun
 issued reads of the last word. A full sweep takes Banks x BankWords x SCRUB_PERIOD cycles when
 the host leaves room.
 
-A write to SCRUB_PERIOD takes effect at once. When the cycles counted since the last request
-already reach the new period, the next request is raised in the next cycle. Stopping the
+A write to SCRUB_PERIOD is seen by the scrubber from the cycle after its APB setup cycle. When
+the cycles counted since the last request already reach the new period, the request is raised at
+the end of that cycle, so the read can issue two cycles after the setup cycle. Stopping the
 scrubber (SCRUB_EN cleared or SCRUB_PERIOD 0) withdraws a waiting request and restarts the count,
 and SCRUB_POSITION is kept. A scrub read already issued completes.
 
@@ -983,21 +1001,26 @@ Init sweep
 The init sweep writes the all-zero data word with its check bits into every word, all banks
 in parallel, one word of each bank a cycle, so it takes BankWords cycles. It runs after every
 reset, and again when software writes 1 to CTRL.INIT_START. STATUS.INIT_BUSY is high from the
-start until the last word is written, and the request port is not ready meanwhile. When the
-sweep ends, IRQ bit 4 is set and the request port is ready again in the next cycle.
+start until the last word is written, and meanwhile the request port is not ready and the
+scrubber is stopped. When the sweep ends, IRQ bit 4 is set and the request port is ready again
+in the next cycle.
 
 A start by software in mid-traffic goes as follows:
 
-* The write is performed in its APB setup cycle. A request taken at or before the end of that
-  cycle is served from the memory before the sweep. ``req_ready_o`` is low from the next cycle.
-* The scrubber's waiting request is withdrawn, and write-backs are no longer written.
-* Requests already taken issue as usual, and scrub reads already issued complete. When none is
-  left, every write-back register is emptied, each counted in WB_CANCELLED, and the sweep
-  starts. A host that holds ``rsp_ready_i`` low can delay this, because a request issues only
-  with a free response entry.
+* The write is performed in its APB setup cycle, and INIT_BUSY is high from the next cycle. A
+  request taken at or before the end of that cycle is served from the memory before the sweep.
+  ``req_ready_o`` is low from the next cycle.
+* The scrubber's waiting request is withdrawn. Write-backs are no longer written, and they
+  neither starve nor hold a host request back.
+* Requests already taken issue as usual, and scrub reads already issued complete. Call d the
+  first cycle in which no request waits to issue, no access or scrub read is in its decode
+  cycle and no reserved write of a partial write is pending. At edge d + 1 every write-back
+  register is emptied, each counted in WB_CANCELLED, and word 0 of every bank is written. Word
+  i is written at edge d + 1 + i, and INIT_BUSY falls at edge d + BankWords. A host that holds
+  ``rsp_ready_i`` low can delay d, because a request issues only with a free response entry.
 * Responses wait in the response buffer as usual.
 
-A write of INIT_START while INIT_BUSY is set has no effect. The sweep keeps SCRUB_POSITION,
+A write of INIT_START while INIT_BUSY is set has no effect, also during the drain before d. The sweep keeps SCRUB_POSITION,
 the counters and the log. After it every word reads as 0 with no error. Each bank's words are
 written in address order, one a cycle. After reset, word i of every bank is written at rising
 edge r + i, where r is the first rising edge at which ``rst_ni`` is high. INIT_BUSY falls at
@@ -1013,7 +1036,8 @@ The marked write's stored word is XORed with {INJECT_CHECK, INJECT_DATA} as it i
 encoded new data of a full write, the merged word of a partial write. A partial write that fails
 writes nothing, and its injection is spent. The masks are read when the word is written, so they
 must not be changed between arming and the marked write's response. A request taken in the
-APB setup cycle that arms is not marked. Reads are never marked.
+APB setup cycle that arms is not marked. Reads and writes to an address past the memory are
+never marked, and they leave the arm set.
 
 Concurrent requests
 ~~~~~~~~~~~~~~~~~~~
@@ -1022,14 +1046,15 @@ Concurrent requests
   issues. A scrub read that issues before a host write finds the old word, and a write-back it
   loads is dropped by the host write.
 * A write-back and a host write of the same word: a host write that issues after the read that
-  found the error cancels the write-back, whichever comes first at the port. A write-back that is
-  written before the host write issues is overwritten by it.
+  found the error, while the write-back still waits, cancels it. A write-back that was written
+  before the host write issued is overwritten by it.
 * The init sweep and traffic: as in Init sweep above.
 * An APB clear (ERROR_LOG, IRQ_STATUS, a counter) in the cycle of an event: the clear goes first,
   so the event is logged, its bit stays set and the counter holds the event's count.
 * SCRUB_PERIOD written mid-sweep: as in Scrubber above. The sweep goes on from SCRUB_POSITION.
 * INJECT_ARM written and a host write taken in the same cycle: the write is not marked. A write
-  of 0 to INJECT_ARM in the cycle a marked write is taken leaves the write marked.
+  of 0 or 1 to INJECT_ARM in the cycle a marked write is taken leaves the write marked and the
+  arm cleared.
 
 Reset
 ~~~~~
@@ -1062,10 +1087,11 @@ Offset  Name                Access        Reset        Fields
                                                        ScrubStarve, bit 24 TMR built
 0x010   SCRUB_PERIOD        RW            1024         15:0 cycles between scrub reads, 0 stops
 0x014   SCRUB_POSITION      RO            0            15:0 word address of the next scrub read
-0x018   ERROR_LOG           RO, W clears  0            15:0 word address, 16 double-bit error, 17
+0x018   ERROR_LOG           RO, W1C       0            15:0 word address, 16 double-bit error, 17
                                                        found by the scrubber, 18 found by a
-                                                       partial write, 31 valid; a write with
-                                                       bit 31 set clears it
+                                                       partial write, 31 valid. Writing 1 to
+                                                       bit 31 clears the log, other bits are
+                                                       read-only
 0x01C   INJECT_DATA         RW            0            31:0 data flip mask
 0x020   INJECT_CHECK        RW            0            6:0 check flip mask
 0x024   INJECT_ARM          RW            0            bit 0 armed, write 1 arms, write 0 disarms
@@ -1079,17 +1105,18 @@ Offset  Name                Access        Reset        Fields
 0x054   WB_SKIPPED          RO, W clears  0            corrections not written back, register full
 0x058   WB_CANCELLED        RO, W clears  0            write-backs dropped by a host write or the
                                                        init sweep
-0x05C   PARITY_ERRORS       RO, W clears  0            failed checks of protected registers and of
-                                                       held write data
+0x05C   PARITY_ERRORS       RO, W clears  0            cycles with a failed check of a protected
+                                                       register or of held write data
 0x060   DISAGREE_0          RO, W clears  0            cycles in which replica 0 disagreed
 0x064   DISAGREE_1          RO, W clears  0            the same for replica 1
 0x068   DISAGREE_2          RO, W clears  0            the same for replica 2
 ======  ==================  ============  ===========  ==========================================
 
-Counters that can step by more than one in a cycle (WB_WRITTEN, WB_SKIPPED, WB_CANCELLED,
-PARITY_ERRORS) add the number of events of that cycle. Interrupt causes, by bit of IRQ_STATUS:
-0 replica disagreement, 1 parity error, 2 single-bit error found by a read, 3 double-bit error
-found by any read or partial write, 4 init sweep done. A bit is set by its event and stays set
+Counters that can step by more than one in a cycle (UNCORRECTABLE, WB_WRITTEN, WB_SKIPPED,
+WB_CANCELLED) add the number of events of that cycle. Interrupt causes, by bit of IRQ_STATUS:
+0 replica disagreement, 1 parity error (also an error of held write data), 2 single-bit error
+found by a host read, 3 double-bit error in a stored word found by a host read, a partial
+write or a scrub read, 4 init sweep done. A bit is set by its event and stays set
 until it is written with one. ``irq_o`` is the registered OR of IRQ_STATUS AND IRQ_ENABLE, so
 it follows an event by two cycles. The event of an error is the decode cycle of the read, the
 cycle before its response is valid. Replica disagreements are counted one cycle after the
