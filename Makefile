@@ -43,6 +43,7 @@ include dv/mutants/mutants.mk
 include formal/murphi/model.mk
 include dv/dn/dn.mk
 include dv/dn/sys/sys.mk
+include dv/edac/edac.mk
 
 .PHONY: all ci lint lint-verilator lint-slang lint-format elab test test-units test-model coverage formal clean
 
@@ -108,7 +109,7 @@ $(BUILD)/lint/format: $(FORMAT_LISTS) $(FORMAT_FILES) $(FORMAT_FLAGS)
 elab: $(addprefix $(BUILD)/elab/,$(BUILDS) $(DUAL_NET_BUILDS) $(EDAC_BUILDS))
 
 # TESTS
-test: test-top test-notmr test-notc test-units test-model test-dn test-dn-notmr test-dn-small test-dn-model test-dn-sys synth
+test: test-top test-notmr test-notc test-units test-model test-dn test-dn-notmr test-dn-small test-dn-model test-dn-sys test-edac test-edac-notmr test-edac-model synth
 
 test-units: alloc-test table-test secded-test
 

@@ -1,0 +1,79 @@
+from edac_code import CODE_BITS, CODE_MASK
+
+VPI_HINT = ("the simulator build must give VPI access to the RAM arrays "
+            "(for Verilator, public_flat_rw on memory of wwk_sram_sp)")
+
+
+def as_int(handle):
+    text = str(handle.value)
+    try:
+        return int(text, 2)
+    except ValueError:
+        return None
+
+
+class Memory:
+    """The stored words of every bank, {check bits as stored, data}, through the RAM arrays.
+
+    Word address a lies in bank a % Banks at index a / Banks. Every change goes through the
+    model as a flip relative to the word the model holds, so call flip() and force() between a
+    falling and the next rising edge, with no request to that word taken and not yet decoded.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.config = env.config
+        self.arrays = []
+        for bank in range(self.config.banks):
+            try:
+                array = env.dut.u_edac.gen_bank[bank].u_ram.memory
+            except (AttributeError, IndexError):
+                raise AssertionError(f"no RAM array for bank {bank} at u_edac.gen_bank[{bank}].u_ram.memory: "
+                                     f"{VPI_HINT}") from None
+            if len(array) != self.config.bank_words:
+                raise AssertionError(f"{array._path} has {len(array)} words, the build has {self.config.bank_words}")
+            self.arrays.append(array)
+        self.codewords = {}  # addr: (word version, stored bits without the model's flips)
+
+    def _cell(self, addr):
+        if not 0 <= addr < self.config.words:
+            raise ValueError(f"address {addr:#x} past the memory")
+        return self.arrays[self.config.bank(addr)][self.config.index(addr)]
+
+    def read(self, addr):
+        """The 39 stored bits of `addr`, or None while any is unknown."""
+        return as_int(self._cell(addr))
+
+    def write_raw(self, addr, value):
+        """Set the stored bits without telling the model (for the time before an init sweep)."""
+        self._cell(addr).value = value & CODE_MASK
+
+    def flip(self, addr, mask):
+        """Invert the stored bits of `mask` in `addr`, in the design and in the model."""
+        stored = self.read(addr)
+        if stored is None:
+            raise AssertionError(f"stored word {addr:#06x} is unknown")
+        word = self.env.model.word(addr)
+        self.codewords[addr] = (word.version, stored ^ word.flips)
+        self._cell(addr).value = (stored ^ mask) & CODE_MASK
+        self.env.model.flip(addr, mask)
+
+    def codeword(self, addr):
+        """The stored bits `addr` holds once repaired, where a backdoor flip recorded them, else None."""
+        version, value = self.codewords.get(addr, (None, None))
+        return value if version == self.env.model.word(addr).version else None
+
+    def flip_bits(self, addr, *bits):
+        mask = 0
+        for bit in bits:
+            if not 0 <= bit < CODE_BITS:
+                raise ValueError(f"bit {bit} outside the stored word")
+            mask ^= 1 << bit
+        self.flip(addr, mask)
+
+    def force(self, addr, value):
+        """Store `value` in `addr`, told to the model as the flips that turn the stored word into it."""
+        stored = self.read(addr)
+        if stored is None:
+            raise AssertionError(f"stored word {addr:#06x} is unknown")
+        self.flip(addr, stored ^ value)

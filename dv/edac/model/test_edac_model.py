@@ -1,0 +1,304 @@
+import itertools
+import random
+
+import pytest
+
+from edac_code import CHECK_MASK, CODE_BITS, CODE_MASK, DATA_BITS, DATA_MASK, CLEAN, DOUBLE, SINGLE, example_code
+from edac_model import (
+    BUILD, COUNT_MAX, COUNTERS, CORRECTED_HOST, CORRECTED_SCRUB, CTRL, CTRL_INIT_START, ERROR_LOG, ID, ID_VALUE,
+    INJECT_ARM, INJECT_CHECK, INJECT_DATA, IRQ_CORRECTED, IRQ_ENABLE, IRQ_INIT_DONE, IRQ_STATUS, IRQ_UNCORRECTABLE,
+    LOG_DOUBLE, LOG_PARTIAL, LOG_SCRUB, LOG_VALID, REGISTERS, RO, SCRUB_PERIOD, STATUS, UNCORRECTABLE, WB_CANCELLED,
+    WB_SKIPPED, WB_WRITTEN, EdacConfig, EdacModel, Request, Response, Undetermined,
+)
+
+RELEASE = 10
+
+
+def ready_model(config=EdacConfig(), **options):
+    model = EdacModel(config, **options)
+    model.release(RELEASE)
+    model.advance(model.ready_edge())
+    return model
+
+
+def run(model, request, edge, rsp=None):
+    """Take a request at `edge` and answer it with what the model expects, two edges later."""
+    expect = model.take(request, edge)
+    if rsp is None:
+        rsp = Response(expect.rdata, 1 if expect.corrected is None else expect.corrected, expect.error)
+    assert model.seen(expect, edge + 2, rsp) is None
+    taken, problem = model.respond(rsp, edge + 3)
+    assert problem is None
+    return taken
+
+
+# CODE
+
+def test_code_corrects_every_single_and_detects_every_double():
+    code = example_code()
+    rng = random.Random(1)
+    for _ in range(20):
+        data = rng.getrandbits(DATA_BITS)
+        word = code.encode(data)
+        assert code.decode(word) == (data, CLEAN, None)
+        for bit in range(CODE_BITS):
+            assert code.decode(word ^ 1 << bit)[:2] == (data, SINGLE)
+        for first, second in itertools.combinations(range(CODE_BITS), 2):
+            assert code.decode(word ^ 1 << first ^ 1 << second)[1] == DOUBLE
+
+
+def test_code_stuck_words_are_uncorrectable():
+    code = example_code()
+    assert code.decode(0)[1] == DOUBLE
+    assert code.decode(CODE_MASK)[1] == DOUBLE
+
+
+# REGISTERS
+
+def test_reset_values():
+    model = ready_model()
+    for addr, (name, access, reset, mask) in REGISTERS.items():
+        value, error = model.reg_read(addr)
+        assert not error
+        if reset is not None and addr != IRQ_STATUS and value is not None:
+            assert value == reset, name
+    assert model.reg_read(CTRL)[0] == 0x3
+    assert model.reg_read(ID)[0] == ID_VALUE
+    assert model.reg_read(BUILD)[0] == 2 | 11 << 8 | 64 << 16 | 1 << 24
+    assert model.reg_read(STATUS)[0] == 0
+    assert model.reg_read(IRQ_STATUS)[0] == 1 << IRQ_INIT_DONE
+
+
+def test_status_init_busy_until_the_sweep_ends():
+    model = EdacModel(EdacConfig(bank_words=16))
+    model.release(5)
+    model.advance(5 + 14)
+    assert model.reg_read(STATUS)[0] & 1
+    model.advance(5 + 15)
+    assert not model.reg_read(STATUS)[0] & 1
+    assert model.ready_edge() == 5 + 16
+
+
+def test_unmapped_and_read_only():
+    model = ready_model()
+    for addr in (0x030, 0x03C, 0x06C, 0x100, 0xFFC):
+        assert model.reg_read(addr) == (0, True)
+        assert model.reg_write(addr, 1) is True
+    for addr, spec in REGISTERS.items():
+        if spec[1] == RO:
+            before = model.reg_read(addr)
+            assert model.reg_write(addr, 0xFFFF_FFFF) is False
+            assert model.reg_read(addr) == before
+    assert model.reg_read(ID | 3)[0] == ID_VALUE
+
+
+def test_lanes():
+    model = ready_model()
+    model.reg_write(INJECT_DATA, 0x1122_3344, strb=0b0101)
+    assert model.reg_read(INJECT_DATA)[0] == 0x0022_0044
+    model.reg_write(SCRUB_PERIOD, 0xABCD_0000, strb=0xF)
+    assert model.reg_read(SCRUB_PERIOD)[0] == 0
+    model.reg_write(SCRUB_PERIOD, 0x1234, strb=0b10)
+    assert model.reg_read(SCRUB_PERIOD)[0] == 0x1200
+    model.reg_write(CTRL, 0, strb=0)
+    assert model.reg_read(CTRL)[0] == 0x3
+    model.reg_write(IRQ_STATUS, 0x1F, strb=0b10)
+    assert model.reg_read(IRQ_STATUS)[0] == 1 << IRQ_INIT_DONE
+    model.reg_write(IRQ_STATUS, 0x1F, strb=0b1)
+    assert model.reg_read(IRQ_STATUS)[0] == 0
+
+
+def test_counters_saturate_and_clear_by_any_strobe():
+    model = ready_model()
+    model.count(UNCORRECTABLE, COUNT_MAX + 5)
+    assert model.reg_read(UNCORRECTABLE)[0] == COUNT_MAX
+    model.reg_write(UNCORRECTABLE, 0, strb=0)
+    assert model.reg_read(UNCORRECTABLE)[0] == COUNT_MAX
+    model.reg_write(UNCORRECTABLE, 0, strb=0b0100)
+    assert model.reg_read(UNCORRECTABLE)[0] == 0
+    assert set(COUNTERS) >= {WB_WRITTEN, WB_SKIPPED, WB_CANCELLED}
+
+
+# HOST REQUESTS
+
+def test_reads_and_writes():
+    model = ready_model()
+    assert run(model, Request(False, 7), 100).rdata == 0
+    run(model, Request(True, 7, 0xDEAD_BEEF), 101)
+    assert run(model, Request(False, 7), 102).rdata == 0xDEAD_BEEF
+    run(model, Request(True, 7, 0x1122_3344, strb=0b0110), 103)
+    assert run(model, Request(False, 7), 104).rdata == 0xDE22_33EF
+    run(model, Request(True, 7, 0, strb=0), 105)
+    assert run(model, Request(False, 7), 106).rdata == 0xDE22_33EF
+
+
+def test_address_past_memory():
+    model = ready_model(EdacConfig(banks=1, bank_words=16))
+    expect = run(model, Request(True, 16, 5), 100)
+    assert (expect.rdata, expect.corrected, expect.error) == (0, 0, 1)
+    assert run(model, Request(False, 0xFFFF), 101).error == 1
+    assert all(model.counters[addr] == 0 for addr in COUNTERS)
+    assert not model.log
+
+
+def test_responses_in_order_and_mismatch_reported():
+    model = ready_model()
+    model.take(Request(True, 1, 11), 100)
+    model.take(Request(False, 1), 101)
+    assert model.respond(Response(0, 0, 0), 103)[1] is None
+    expect, problem = model.respond(Response(12, 0, 0), 104)
+    assert problem and "expected" in problem
+
+
+def test_single_error_read_writes_back():
+    model = ready_model()
+    run(model, Request(True, 4, 0x55), 100)
+    model.flip(4, 1 << 3)
+    expect = run(model, Request(False, 4), 110)
+    assert (expect.rdata, expect.corrected) == (0x55, 1)
+    assert model.counters[CORRECTED_HOST] == 1
+    assert model.log == 4 | LOG_VALID
+    assert model.irq_status >> IRQ_CORRECTED & 1
+    assert model.wb_waiting() == [True, False]
+    model.settle(112)
+    assert model.counters[WB_WRITTEN] == 1
+    assert run(model, Request(False, 4), 200).corrected == 0
+
+
+def test_read_of_waiting_write_back_word_is_open_and_resolved():
+    model = ready_model()
+    model.flip(6, 1 << 35)
+    run(model, Request(False, 6), 100)
+    expect = model.take(Request(False, 6), 103)
+    assert expect.corrected is None
+    assert model.seen(expect, 105, Response(0, 0, 0)) is None
+    assert model.counters[WB_WRITTEN] == 1
+    assert model.counters[CORRECTED_HOST] == 1
+
+
+def test_double_error_read_and_partial_write():
+    model = ready_model()
+    run(model, Request(True, 9, 0xF0F0_F0F0), 100)
+    model.flip(9, 0b11)
+    expect = run(model, Request(False, 9), 110)
+    assert (expect.rdata, expect.error) == (0xF0F0_F0F3, 1)
+    expect = run(model, Request(True, 9, 0, strb=1), 120)
+    assert (expect.rdata, expect.corrected, expect.error) == (0, 0, 1)
+    assert model.counters[UNCORRECTABLE] == 2
+    assert model.log == 9 | LOG_DOUBLE | LOG_VALID
+    model.reg_write(ERROR_LOG, LOG_VALID, strb=0b0111)
+    assert model.log
+    model.reg_write(ERROR_LOG, LOG_VALID, strb=0b1000)
+    run(model, Request(True, 9, 0, strb=1), 130)
+    assert model.log == 9 | LOG_DOUBLE | LOG_PARTIAL | LOG_VALID
+    assert model.irq_status >> IRQ_UNCORRECTABLE & 1
+    run(model, Request(True, 9, 0x1234_5678), 140)
+    assert run(model, Request(False, 9), 141).rdata == 0x1234_5678
+
+
+def test_partial_write_on_single_error():
+    model = ready_model()
+    run(model, Request(True, 3, 0xAABB_CCDD), 100)
+    model.flip(3, 1 << 31)
+    expect = run(model, Request(True, 3, 0x11, strb=1), 110)
+    assert (expect.corrected, expect.error) == (1, 0)
+    assert model.counters[CORRECTED_HOST] == 1
+    assert not model.log
+    assert not model.irq_status >> IRQ_CORRECTED & 1
+    assert run(model, Request(False, 3), 111).rdata == 0xAABB_CC11
+    assert model.wb_waiting() == [False, False]
+
+
+def test_write_back_skipped_and_cancelled():
+    model = ready_model()
+    model.flip(0, 1)
+    model.flip(2, 1)
+    run(model, Request(False, 0), 100)
+    run(model, Request(False, 2), 101)
+    assert model.counters[WB_SKIPPED] == 1
+    run(model, Request(True, 0, 1), 104)
+    assert model.reg_read(WB_CANCELLED)[0] is None
+    assert model.reg_check(WB_CANCELLED, 1) is None
+    assert model.reg_read(WB_WRITTEN)[0] == 0
+
+
+def test_wb_disabled_loads_nothing():
+    model = ready_model()
+    model.reg_write(CTRL, 0x1)
+    model.flip(5, 1 << 20)
+    run(model, Request(False, 5), 100)
+    model.settle(200)
+    assert model.counters[WB_WRITTEN] == 0
+    assert run(model, Request(False, 5), 300).corrected == 1
+
+
+def test_scrub_read():
+    model = ready_model()
+    model.flip(11, 1)
+    model.scrub_read(11, 100)
+    assert model.counters[CORRECTED_SCRUB] == 1
+    assert not model.log
+    model.settle(100)
+    model.flip(12, 0b101)
+    model.scrub_read(12, 200)
+    assert model.log == 12 | LOG_DOUBLE | LOG_SCRUB | LOG_VALID
+
+
+def test_injection_marks_the_first_write():
+    model = ready_model()
+    model.reg_write(INJECT_DATA, 1 << 5)
+    model.reg_write(INJECT_CHECK, 1 << 2)
+    model.reg_write(INJECT_ARM, 1)
+    run(model, Request(False, 1), 100)
+    assert model.reg_read(INJECT_ARM)[0] == 1
+    expect = run(model, Request(True, 1, 0x40), 101)
+    assert expect.marked
+    assert model.reg_read(INJECT_ARM)[0] == 0
+    assert run(model, Request(False, 1), 102).error == 1
+    assert run(model, Request(False, 1), 103).rdata == 0x60
+
+
+def test_init_start_clears_memory_and_cancels_write_backs():
+    model = ready_model()
+    run(model, Request(True, 2, 9), 100)
+    model.flip(4, 1)
+    run(model, Request(False, 4), 110)
+    model.reg_write(CTRL, CTRL_INIT_START | 0x3, edge=113)
+    assert model.reg_read(STATUS)[0] & 1
+    assert model.reg_read(CTRL)[0] == 0x3
+    model.init_done(200)
+    assert model.irq_status >> IRQ_INIT_DONE & 1
+    assert run(model, Request(False, 2), 201).rdata == 0
+    assert model.reg_check(WB_WRITTEN, 0) is None
+    assert model.counters[WB_CANCELLED] == 1
+
+
+def test_irq_follows_enable():
+    model = ready_model()
+    assert not model.irq
+    model.reg_write(IRQ_ENABLE, 1 << IRQ_INIT_DONE)
+    assert model.irq
+
+
+def test_three_flips_need_the_code():
+    model = ready_model()
+    model.flip(1, 0b111)
+    with pytest.raises(Undetermined):
+        model.take(Request(False, 1), 100)
+    coded = ready_model(code=example_code())
+    coded.flip(1, 0b111)
+    coded.take(Request(False, 1), 100)
+    assert coded.stored_word(1) == example_code().encode(0) ^ 0b111
+    assert CHECK_MASK << DATA_BITS | DATA_MASK == CODE_MASK
+
+
+def test_upset_counts():
+    model = ready_model()
+    model.disagree(1)
+    model.parity_error(2)
+    assert model.reg_read(0x064)[0] == 1
+    assert model.reg_read(0x05C)[0] == 2
+    assert model.irq_status & 0b11 == 0b11
+    plain = ready_model(EdacConfig(tmr=False))
+    plain.disagree(0)
+    assert plain.reg_read(0x060)[0] == 0
