@@ -14,3 +14,6 @@ sim_cocotb = $(SIM_EXE) sim --timescale 1ns/1ps -vpi $(SIM_VPI) -f $(1) --top $(
 # These modules start the router from a random two-state value in every flop.
 SIM_OPTS_test_reset ?= --two-state=random:7 --two-state-module wwk_router
 SIM_OPTS_test_stress ?= --two-state=random:11 --two-state-module wwk_router
+
+# The EDAC controller's reset test starts from a random two-state value in every flop.
+EDAC_SIM_OPTS_test_reset ?= --two-state=random:7 --two-state-module wwk_edac
