@@ -851,9 +851,10 @@ address past memory    any                 error set, no access, nothing counted
 =====================  ==================  ===================================================
 
 A partial write with ``strb`` 0 rewrites the word with its own corrected data. ``wdata`` and
-``strb`` of a read are ignored. A request to an address past the memory issues and answers as a
-read would, but uses no bank port. Every request gets exactly one response, and responses leave
-in request order. ``rdata`` is 0 in the response of a write and of an address past the memory.
+``strb`` of a read are ignored. A request to an address past the memory uses no bank port. It
+issues in the first cycle in which it is the oldest request and a response entry is free, and
+its response is written into the response buffer at edge n+2 when no earlier request waits.
+Every request gets exactly one response, and responses leave in request order. ``rdata`` is 0 in the response of a write and of an address past the memory.
 
 Timing
 ~~~~~~
@@ -1013,8 +1014,8 @@ A start by software in mid-traffic goes as follows:
 * The scrubber's waiting request is withdrawn. Write-backs are no longer written, and they
   neither starve nor hold a host request back.
 * Requests already taken issue as usual, and scrub reads already issued complete. Call d the
-  first cycle in which no request waits to issue, no access or scrub read is in its decode
-  cycle and no reserved write of a partial write is pending. At edge d + 1 every write-back
+  first cycle after the APB setup cycle in which no request waits to issue, no access or scrub
+  read is in its decode cycle and no reserved write of a partial write is pending. At edge d + 1 every write-back
   register is emptied, each counted in WB_CANCELLED, and word 0 of every bank is written. Word
   i is written at edge d + 1 + i, and INIT_BUSY falls at edge d + BankWords. A host that holds
   ``rsp_ready_i`` low can delay d, because a request issues only with a free response entry.
@@ -1111,6 +1112,11 @@ Offset  Name                Access        Reset        Fields
 0x064   DISAGREE_1          RO, W clears  0            the same for replica 1
 0x068   DISAGREE_2          RO, W clears  0            the same for replica 2
 ======  ==================  ============  ===========  ==========================================
+
+CTRL and SCRUB_PERIOD each carry one parity bit in the TMR build. An upset of either is counted
+once in PARITY_ERRORS, sets IRQ_STATUS bit 1, and the register takes its reset value at the next
+edge, unless a register write in the same cycle loads it. The build without TMR has no such
+check.
 
 Counters that can step by more than one in a cycle (UNCORRECTABLE, WB_WRITTEN, WB_SKIPPED,
 WB_CANCELLED) add the number of events of that cycle. Interrupt causes, by bit of IRQ_STATUS:
