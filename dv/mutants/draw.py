@@ -8,9 +8,10 @@ import tempfile
 from collections import Counter
 from pathlib import Path
 
+from run import block_of, test_exists
+
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
-FILE_LIST = ROOT / "rtl/wwk_router.f"
 SEED = "wewak-mutants"
 COLUMNS = ["id", "file", "line", "unit", "kind", "operator", "old", "new", "test", "status"]
 LEFT = ("line gone", "does not build")
@@ -27,19 +28,24 @@ UNITS = [
     (r"wwk_timecode", "timecode", "test_timecode"),
     (r"wwk_(fault_manager|tmr_reg|parity_reg)", "fault",
      "test_upset test_registers test_timeout test_corners"),
+    (r"wwk_apb_slave", "apb", "test_registers test_apb"),
     (r"wwk_dn_(tx|link_out)", "dn_tx", "dn:test_tx dn:test_smoke dn:test_random dn:test_upset"),
     (r"wwk_dn_rx\w*", "dn_rx", "dn:test_rx dn:test_smoke dn:test_random"),
     (r"wwk_dn_filter", "dn_filter", "dn:test_rx dn:test_aging dn:test_random"),
     (r"wwk_dn_merge", "dn_merge", "dn:test_rx dn:test_smoke dn:test_perf"),
     (r"wwk_dn_regs", "dn_regs", "dn:test_regs dn:test_tx dn:test_rx dn:test_upset"),
+    (r"wwk_edac_issue", "edac_issue", "edac:test_random edac:test_perf edac:test_held edac:test_upsets"),
+    (r"wwk_edac_decode", "edac_decode", "edac:test_random edac:test_errors edac:test_inject"),
+    (r"wwk_edac_scrub", "edac_scrub", "edac:test_scrub edac:test_init edac:test_reset edac:test_upsets"),
+    (r"wwk_edac_rsp", "edac_rsp", "edac:test_random edac:test_perf edac:test_held"),
+    (r"wwk_edac_regs", "edac_regs",
+     "edac:test_regs edac:test_errors edac:test_inject edac:test_reset edac:test_upsets"),
 ]
-ROUTER_UNITS = ["input", "table", "allocator", "crossbar", "config", "timecode", "fault"]
-DUAL_NET_UNITS = ["dn_tx", "dn_rx", "dn_filter", "dn_merge", "dn_regs"]
 # The RAM wrapper holds the macro hookup, which is not simulated, and a model of the macro.
-EXCLUDED = {"wwk_router.sv", "wwk_dual_net.sv", "wwk_sram_sp.sv"}
+EXCLUDED = {"wwk_router.sv", "wwk_dual_net.sv", "wwk_edac.sv", "wwk_sram_sp.sv"}
 
 # Branches that the tested build does not elaborate
-INACTIVE_BRANCHES = {"gen_plain"}
+INACTIVE_BRANCHES = {"gen_plain", "gen_no_wait"}
 
 # LINE FILTERS
 DECLARATION = re.compile(
@@ -57,7 +63,10 @@ CONTROL_NAME = re.compile(
     r"_go\b|pending|urgent|start|enable|eligible|chosen|found|select_valid|needs_table|drop|spill|link|timeout|"
     r"irq|clear|stay|arrive|removed|granted|ahead|room|write\b|_we\b|_ce\b|receiving|ok\b|"
     r"strip|discard|listed|append|candidates|available|free|dropping|end_marker|lost|sel\b|"
-    r"ack|err\b|done|err_o|clearing|in_sequence")
+    r"ack|err\b|done|err_o|clearing|in_sequence|hazard|take\b|want|starving|issue\b|"
+    r"\b(ce|we|host|wb|scrub)\b|skip|waited|waiting|_here\b|offered\b|written_over|single|double|"
+    r"fail|_read\b|_partial\b|host_range|init_|sweep|running|due\b|request\b|idle(_o)?\b|mapped|"
+    r"is_counter|disagree|logged|setup")
 
 # OPERATORS
 SIMPLE_TERM = r"[!~]?[\w.']+(\[[^\]]*\])*"
@@ -270,8 +279,9 @@ def shuffled(items, seed):
 
 
 def builds(candidate, new):
-    design = [ROOT / line.split("#")[0].strip() for line in FILE_LIST.read_text().splitlines()
-              if line.split("#")[0].strip()]
+    block = block_of(candidate["unit"])
+    entries = [line.split("#")[0].strip() for line in (ROOT / block.file_list).read_text().splitlines()]
+    design = [ROOT / entry for entry in entries if entry]
     with tempfile.TemporaryDirectory() as folder:
         mutated = Path(folder) / Path(candidate["file"]).name
         lines = (ROOT / candidate["file"]).read_text().splitlines(keepends=True)
@@ -279,7 +289,7 @@ def builds(candidate, new):
         lines[candidate["line"] - 1] = indent + new + "\n"
         mutated.write_text("".join(lines))
         files = [str(mutated) if path.name == mutated.name else str(path) for path in design]
-        result = subprocess.run(["slang", "--top", "wwk_router", "-q", *files],
+        result = subprocess.run(["slang", "--top", block.top, "-q", *files],
                                 capture_output=True, text=True)
     return result.returncode == 0
 
@@ -314,10 +324,10 @@ def draw(pool, count, used):
     return drawn
 
 
-def read_table():
-    if not TABLE.exists():
+def read_table(table):
+    if not table.exists():
         return []
-    rows = [line.split("\t") for line in TABLE.read_text().splitlines()
+    rows = [line.split("\t") for line in table.read_text().splitlines()
             if line and not line.startswith("#")]
     if rows and rows[0] == COLUMNS:
         rows = rows[1:]
@@ -336,18 +346,29 @@ def main():
     parser.add_argument("--dry-run", action="store_true",
                         help="print the rows and the operator spread, leave the table alone")
     parser.add_argument("--list", action="store_true", help="print the candidate lines only")
+    parser.add_argument("--table", type=Path, default=TABLE, help="table to read and extend")
     args = parser.parse_args()
     if args.count is not None:
         args.control = (args.count + 1) // 2
         args.datapath = args.count // 2
 
     pool = []
+    reported = set()
     for path in sorted((ROOT / "rtl").glob("wwk_*.sv")):
         if path.name in EXCLUDED or path.name.endswith("_pkg.sv"):
             continue
         unit, tests = unit_of(path.name)
         if unit not in args.units:
             continue
+
+        # A row lists only tests that exist when it is drawn, and the draw says which it left out.
+        missing = [test for test in tests.split() if not test_exists(test)]
+        tests = " ".join(test for test in tests.split() if test not in missing)
+        if not tests:
+            raise SystemExit(f"draw: none of the tests of {unit} exists")
+        if missing and unit not in reported:
+            print(f"draw: {unit} rows leave out {' '.join(missing)}, which do not exist yet")
+            reported.add(unit)
         for candidate in candidates(path):
             pool.append({**candidate, "unit": unit, "test": tests})
     if args.list:
@@ -359,7 +380,7 @@ def main():
 
     # Later draws only add rows, and never take a line the table already holds. Rows marked as
     # gone or not building are not counted, so a refresh draws their replacements.
-    rows = read_table()
+    rows = read_table(args.table)
     taken = {(row["file"], row["old"]) for row in rows}
     counted = [row for row in rows if row["unit"] in args.units and row["status"] not in LEFT]
     used = Counter(row["operator"] for row in rows)
@@ -388,12 +409,12 @@ def main():
     if not added:
         print("draw: the table already holds the rows asked for")
         return 0
-    with TABLE.open("a") as table:
+    with args.table.open("a") as table:
         if not rows:
             table.write(HEADER + "\n" + "\t".join(COLUMNS) + "\n")
         for row in added:
             table.write("\t".join(row[column] for column in COLUMNS) + "\n")
-    print(f"draw: {len(added)} rows added to {TABLE.relative_to(ROOT)}")
+    print(f"draw: {len(added)} rows added to {args.table}")
     return 0
 
 

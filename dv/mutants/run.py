@@ -7,6 +7,7 @@ import signal
 import subprocess
 import sys
 import time
+from collections import namedtuple
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -15,10 +16,19 @@ sys.path.insert(0, str(ROOT / "dv"))
 from results import run_results  # noqa: E402
 
 TABLE = ROOT / "dv/mutants/mutants.tsv"
-# File list and top of each block. A row of a unit whose name starts with dn_ belongs to the
-# dual-network interface, and a test named dn:<module> is a module of its testbench.
-BLOCKS = {"router": ("rtl/wwk_router.f", "wwk_router"),
-          "dual_net": ("rtl/wwk_dual_net.f", "wwk_dual_net")}
+
+# BLOCKS
+# A unit named <block>_<name> belongs to that block, and a test named <block>:<module> is a module
+# of its testbench. Every other unit and test is the router's.
+Block = namedtuple("Block", "file_list top makefile target prefix list_variable tests")
+BLOCKS = {
+    "router": Block("rtl/wwk_router.f", "wwk_router", "dv/dv.mk", "dv-runs", "DV", "RTL_FILE_LIST",
+                    "dv/tests"),
+    "dn": Block("rtl/wwk_dual_net.f", "wwk_dual_net", "dv/dn/dn.mk", "dn-runs", "DN", "DN_FILE_LIST",
+                "dv/dn/tests"),
+    "edac": Block("rtl/wwk_edac.f", "wwk_edac", "dv/edac/edac.mk", "edac-runs", "EDAC",
+                  "EDAC_FILE_LIST", "dv/edac/tests"),
+}
 
 # Unit testbenches by their name in the test column: make file, target and variable prefix
 BENCHES = {
@@ -27,6 +37,21 @@ BENCHES = {
 }
 LEFT = ("line gone", "does not build")
 MAX_WAIVERS = 2
+
+
+def block_of(unit):
+    prefix, _, name = unit.partition("_")
+    return BLOCKS[prefix if name and prefix in BLOCKS else "router"]
+
+
+def test_module(test):
+    prefix, _, module = test.rpartition(":")
+    return BLOCKS.get(prefix or "router"), module
+
+
+def test_exists(test):
+    block, module = test_module(test)
+    return test in BENCHES or bool(block and (ROOT / block.tests / f"{module}.py").exists())
 
 
 def read_table(table):
@@ -121,17 +146,13 @@ def run_test(test, rtl, build, args):
                    f"{prefix}_JOBS={args.bench_jobs}"]
         status = run_command(command, log, args.timeout)
         folders = sorted(path.parent for path in (build / "sim").glob("**/exit_status"))
-    elif test.startswith("dn:"):
-        module = test[3:]
-        command = ["make", "--no-print-directory", "-f", "dv/dn/dn.mk", "dn-runs", f"DN_TESTS={module}",
-                   f"DN_BUILD={build.relative_to(ROOT)}", f"DN_FILE_LIST={rtl}/wwk_dual_net.f"]
+    else:
+        block, module = test_module(test)
+        command = ["make", "--no-print-directory", "-f", block.makefile, block.target,
+                   f"{block.prefix}_TESTS={module}", f"{block.prefix}_BUILD={build.relative_to(ROOT)}",
+                   f"{block.list_variable}={rtl}/{Path(block.file_list).name}"]
         status = run_command(command, log, args.timeout)
         folders = [build / "sim" / module]
-    else:
-        command = ["make", "--no-print-directory", "-f", "dv/dv.mk", "dv-runs", f"DV_TESTS={test}",
-                   f"DV_BUILD={build.relative_to(ROOT)}", f"RTL_FILE_LIST={rtl}/wwk_router.f"]
-        status = run_command(command, log, args.timeout)
-        folders = [build / "sim" / test]
     if status is None:
         return None, folders
     return outcomes(folders, build), folders
@@ -169,7 +190,7 @@ def make_copy(row, folder, snapshot):
         path.write_text("".join(lines))
 
     # File lists with absolute paths into the copy
-    for file_list, _ in BLOCKS.values():
+    for file_list in {block.file_list for block in BLOCKS.values()}:
         entries = [line.split("#")[0].strip() for line in (folder / file_list).read_text().splitlines()]
         (folder / file_list).write_text("".join(
             f"{entry}\n" if entry.startswith(("-", "+", "/")) else f"{folder / entry}\n"
@@ -177,13 +198,9 @@ def make_copy(row, folder, snapshot):
     return None
 
 
-def block_of(row):
-    return BLOCKS["dual_net" if row["unit"].startswith("dn_") else "router"]
-
-
 def builds(folder, row):
-    file_list, top = block_of(row)
-    result = subprocess.run(["slang", "--top", top, "-q", "-f", str(folder / file_list)],
+    block = block_of(row["unit"])
+    result = subprocess.run(["slang", "--top", block.top, "-q", "-f", str(folder / block.file_list)],
                             capture_output=True, text=True)
     (folder / "build.log").write_text(result.stdout + result.stderr)
     return result.returncode == 0
@@ -269,6 +286,8 @@ def main():
         problems.append(f"{len(waivers)} rows waived, at most {MAX_WAIVERS} allowed")
     problems += [f"{row['id']} is waived without a reason" for row in waivers
                  if not row["status"].partition(":")[2].strip()]
+    problems += [f"{row['id']} lists {test}, which has no test module" for row in rows
+                 for test in row["test"].split() if not test_exists(test)]
 
     # A test that fails on the design itself kills nothing, so every test also runs unmutated.
     tests = sorted(set(args.tests or []) | {test for row in rows if row["status"] != "equivalent"
