@@ -1115,8 +1115,8 @@ Offset  Name                Access        Reset        Fields
 
 CTRL and SCRUB_PERIOD each carry one parity bit in the TMR build. An upset of either is counted
 once in PARITY_ERRORS, sets IRQ_STATUS bit 1, and the register takes its reset value at the next
-edge, unless a register write in the same cycle loads it. The build without TMR has no such
-check.
+edge. A register write in the same cycle then loads the bits of its strobed byte lanes, and the
+other bits keep the reset value. The build without TMR has no such check.
 
 Counters that can step by more than one in a cycle (UNCORRECTABLE, WB_WRITTEN, WB_SKIPPED,
 WB_CANCELLED) add the number of events of that cycle. Interrupt causes, by bit of IRQ_STATUS:

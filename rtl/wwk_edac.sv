@@ -212,17 +212,30 @@ module wwk_edac
       .irq_o    (irq_o)
   );
 
-  // ASSERTIONS
-`ifndef SYNTHESIS
-  initial begin
-    assert (Cfg.Banks == 1 || Cfg.Banks == 2 || Cfg.Banks == 4)
-    else $fatal(1, "Banks must be 1, 2 or 4, not %0d", Cfg.Banks);
-    assert (Cfg.BankWords >= 2 && (Cfg.BankWords & (Cfg.BankWords - 1)) == 0)
-    else $fatal(1, "BankWords must be a power of two from 2 up, not %0d", Cfg.BankWords);
-    assert (Cfg.Banks * Cfg.BankWords <= 2 ** AddrW)
-    else $fatal(1, "%0d banks of %0d words exceed the word address", Cfg.Banks, Cfg.BankWords);
+  // BUILD CHECKS
+  // These stop elaboration, so lint and synthesis refuse a configuration outside its ranges too.
+  if (Cfg.Banks != 1 && Cfg.Banks != 2 && Cfg.Banks != 4) begin : gen_banks_check
+    $error("Banks must be 1, 2 or 4, not %0d", Cfg.Banks);
   end
 
+  if (Cfg.BankWords < 2 || (Cfg.BankWords & (Cfg.BankWords - 1)) != 0) begin : gen_words_check
+    $error("BankWords must be a power of two from 2 up, not %0d", Cfg.BankWords);
+  end
+
+  if (Cfg.Banks * Cfg.BankWords > 2 ** AddrW) begin : gen_memory_check
+    $error("%0d banks of %0d words exceed the word address", Cfg.Banks, Cfg.BankWords);
+  end
+
+  if (Cfg.ScrubStarve < 2 || Cfg.ScrubStarve > 255) begin : gen_starve_check
+    $error("ScrubStarve must be 2 to 255, not %0d", Cfg.ScrubStarve);
+  end
+
+  if (Cfg.ScrubPeriodReset >= 2 ** PeriodW) begin : gen_period_check
+    $error("ScrubPeriodReset must be below %0d, not %0d", 2 ** PeriodW, Cfg.ScrubPeriodReset);
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
   assert property (@(posedge clk_i) !rst_ni |-> !req_ready_o && !rsp_valid_o && !irq_o)
   else $error("host port handshakes in reset");
 

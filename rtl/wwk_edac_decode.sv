@@ -38,8 +38,10 @@ module wwk_edac_decode
   localparam int unsigned BankBits = $clog2(Banks);
   localparam int unsigned BankSelW = (BankBits > 0) ? BankBits : 1;
   localparam int unsigned ByteW = 8;
+  localparam int unsigned BankAddrW = $clog2(Cfg.BankWords);
 
   typedef logic [BankSelW-1:0] bank_t;
+  typedef logic [BankAddrW-1:0] index_t;
 
   if (Banks != 1 && Banks != 2 && Banks != 4) begin : gen_banks_check
     $error("wwk_edac_decode: Banks of %0d is not 1, 2 or 4", Banks);
@@ -122,14 +124,23 @@ module wwk_edac_decode
   assign merge_code_d = wwk_secded_pkg::hsiao_encode(merged_data) ^ inject_mask;
 
   // MERGE REGISTER
-  merge_write_t merge_write_d;
-  merge_write_t merge_write_q;
-  code_t        merge_code_q;  // not reset
+  // The write goes to the bank reserved at issue, so only the word within the bank is held.
+  typedef struct packed {
+    logic   valid;
+    index_t index;
+  } merge_held_t;
 
-  assign merge_write_d = '{valid: host_partial && !merge_fail, addr: access.addr};
+  merge_held_t merge_write_d;
+  merge_held_t merge_write_q;
+  code_t       merge_code_q;  // not reset
+
+  assign merge_write_d = '{
+          valid: host_partial && !merge_fail,
+          index: index_t'(access.addr >> BankBits)
+      };
 
   wwk_tmr_reg #(
-      .Width    ($bits(merge_write_t)),
+      .Width    ($bits(merge_held_t)),
       .TmrEnable(Cfg.TmrEnable)
   ) u_merge_write (
       .clk_i     (clk_i),
@@ -145,7 +156,7 @@ module wwk_edac_decode
     merge_code_q <= merge_code_d;
   end
 
-  assign merge_write_o = merge_write_q;
+  assign merge_write_o = '{valid: merge_write_q.valid, index: addr_t'(merge_write_q.index)};
   assign merge_code_o = merge_code_q;
 
   // CORRECTIONS
@@ -204,12 +215,16 @@ module wwk_edac_decode
   a_merge_word_not_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       merge_write_q.valid && host_stage_i.valid && !host_range
-      |-> access.addr != merge_write_q.addr)
+      |-> access.addr != $past(
+      access.addr
+  ))
   else $error("host access in decode to the word of the merge write");
 
   a_merge_word_not_scrubbed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      merge_write_q.valid && scrub_stage_i.valid |-> scrub_stage_i.addr != merge_write_q.addr)
+      merge_write_q.valid && scrub_stage_i.valid |-> scrub_stage_i.addr != $past(
+      access.addr
+  ))
   else $error("scrub read in decode of the word of the merge write");
 
   // Known words

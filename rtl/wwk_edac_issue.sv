@@ -52,12 +52,23 @@ module wwk_edac_issue
   localparam int unsigned BankBits = $clog2(Banks);
   localparam int unsigned BankSelW = (BankBits > 0) ? BankBits : 1;
   localparam int unsigned MemoryWords = Banks * Cfg.BankWords;
+  localparam int unsigned WordAddrW = BankBits + BankAddrW;  // word address within the memory
   localparam int unsigned Entries = 2;
-  localparam int unsigned WaitW = Cfg.ScrubStarve > 0 ? $clog2(Cfg.ScrubStarve + 1) : 1;
+  localparam int unsigned WaitW = $clog2(Cfg.ScrubStarve + 1);
 
   typedef logic [BankSelW-1:0] bank_t;
   typedef logic [BankAddrW-1:0] index_t;
   typedef logic [WaitW-1:0] wait_t;
+  typedef logic [WordAddrW-1:0] word_addr_t;
+
+  // Held part of a host access. The address is cut to the memory, because the past-memory
+  // check is made at entry and kept in the op.
+  typedef struct packed {
+    op_e        op;
+    word_addr_t addr;
+    strb_t      strb;
+    logic       marked;
+  } entry_t;
 
   localparam wait_t WaitLimit = wait_t'(Cfg.ScrubStarve);
 
@@ -78,34 +89,41 @@ module wwk_edac_issue
     return index_t'(addr >> BankBits);
   endfunction
 
+  // Memory address of a held access
+  function automatic addr_t word_addr(word_addr_t addr);
+    return addr_t'(addr);
+  endfunction
+
   // INPUT REGISTER
   // Entry 0 is the head. Entry 1 is only filled behind it, so its valid bit is the full flag.
   typedef struct packed {
-    logic    [Entries-1:0] valid;
-    access_t [Entries-1:0] access;
+    logic [Entries-1:0] valid;
+    entry_t [Entries-1:0] access;
   } input_t;
 
-  input_t                input_q;
-  input_t                input_d;
-  code_t   [Entries-1:0] input_code_q;  // not reset
-  code_t   [Entries-1:0] input_code_d;
-  access_t               arrival;
-  code_t                 arrival_code;
-  access_t               head;
-  code_t                 head_code;
-  logic                  take;
-  logic                  issue;
+  input_t               input_q;
+  input_t               input_d;
+  code_t  [Entries-1:0] input_code_q;  // not reset
+  code_t  [Entries-1:0] input_code_d;
+  entry_t               arrival;
+  code_t                arrival_code;
+  entry_t               head;
+  addr_t                head_addr;
+  code_t                head_code;
+  logic                 take;
+  logic                 issue;
 
   assign req_ready_o = !input_q.valid[1] && !init_stop_i;
   assign take = req_valid_i && req_ready_o;
   assign head = input_q.access[0];
+  assign head_addr = word_addr(head.addr);
   assign head_code = input_code_q[0];
 
   // Entry decode
   // A write past the memory is not marked, so the injection always lands on a stored word.
   always_comb begin
-    arrival = '{op: OpRead, addr: req_i.addr, strb: req_i.strb, marked: 1'b0};
-    if (32'(arrival.addr) >= MemoryWords) begin
+    arrival = '{op: OpRead, addr: word_addr_t'(req_i.addr), strb: req_i.strb, marked: 1'b0};
+    if (32'(req_i.addr) >= MemoryWords) begin
       arrival.op = OpRange;
     end else if (req_i.write) begin
       arrival.op     = arrival.strb == '1 ? OpWrite : OpPartial;
@@ -159,14 +177,21 @@ module wwk_edac_issue
   // The partial write issued last cycle is in decode, and its merged word is written next cycle
   // in the slot reserved for it. A read of its word now would return the old word, so a host
   // access or scrub read of that word waits here, and the reservation holds it one cycle more.
-  host_stage_t host_stage_q;
-  logic        stage_partial;
-  logic        host_hazard;
-  logic        scrub_hazard;
+  typedef struct packed {
+    logic valid;
+    entry_t access;
+  } stage_t;
 
+  stage_t host_stage_q;
+  addr_t  stage_addr;
+  logic   stage_partial;
+  logic   host_hazard;
+  logic   scrub_hazard;
+
+  assign stage_addr    = word_addr(host_stage_q.access.addr);
   assign stage_partial = host_stage_q.valid && host_stage_q.access.op == OpPartial;
   assign host_hazard   = stage_partial && head.addr == host_stage_q.access.addr;
-  assign scrub_hazard  = stage_partial && scrub_req_i.addr == host_stage_q.access.addr;
+  assign scrub_hazard  = stage_partial && scrub_req_i.addr == stage_addr;
 
   // RESERVATIONS
   logic [Banks-1:0] reservation_q;  // the merged word of the partial write in decode last cycle
@@ -176,7 +201,7 @@ module wwk_edac_issue
   always_comb begin
     reservation_d = '0;
     if (stage_partial) begin
-      reservation_d[bank_of(host_stage_q.access.addr)] = 1'b1;
+      reservation_d[bank_of(stage_addr)] = 1'b1;
     end
   end
 
@@ -216,7 +241,7 @@ module wwk_edac_issue
   assign inject_mask = head.marked ? {ctrl_i.inject_check, ctrl_i.inject_data} : '0;
   assign head_access = input_q.valid[0] && slot_free_i && head.op != OpRange && !host_hazard;
   assign head_write  = head.op == OpWrite || head.op == OpPartial;
-  assign head_index  = index_of(head.addr);
+  assign head_index  = index_of(head_addr);
 
   for (genvar bank = 0; bank < Banks; bank++) begin : gen_port
     logic   port_free;
@@ -229,7 +254,7 @@ module wwk_edac_issue
     code_t  wdata;
 
     assign port_free = !reservation_q[bank] && !init_write_i.valid;
-    assign host_want[bank] = head_access && bank_of(head.addr) == bank_t'(bank);
+    assign host_want[bank] = head_access && bank_of(head_addr) == bank_t'(bank);
     assign scrub_want[bank] = scrub_req_i.valid && bank_of(scrub_req_i.addr) == bank_t'(bank);
     assign scrub_starving[bank] = scrub_want[bank] && scrub_req_i.starving;
 
@@ -269,7 +294,7 @@ module wwk_edac_issue
       if (reservation_q[bank]) begin
         ce    = merge_write_i.valid;
         we    = 1'b1;
-        addr  = index_of(merge_write_i.addr);
+        addr  = index_t'(merge_write_i.index);
         wdata = merge_code_i;
       end else if (init_write_i.valid) begin
         ce    = 1'b1;
@@ -296,18 +321,23 @@ module wwk_edac_issue
   assign scrub_gnt_o = |grant_scrub;
 
   // STAGE REGISTERS
-  host_stage_t        host_stage_d;
-  scrub_stage_t       scrub_stage_q;
-  scrub_stage_t       scrub_stage_d;
-  code_t              held_code_q;  // not reset
-  logic         [1:0] host_stage_err;
-  logic         [1:0] scrub_stage_err;
+  typedef struct packed {
+    logic       valid;
+    word_addr_t addr;
+  } scrub_held_t;
+
+  stage_t            host_stage_d;
+  scrub_held_t       scrub_stage_q;
+  scrub_held_t       scrub_stage_d;
+  code_t             held_code_q;  // not reset
+  logic        [1:0] host_stage_err;
+  logic        [1:0] scrub_stage_err;
 
   assign host_stage_d  = '{valid: issue, access : head};
-  assign scrub_stage_d = '{valid: scrub_gnt_o, addr: scrub_req_i.addr};
+  assign scrub_stage_d = '{valid: scrub_gnt_o, addr: word_addr_t'(scrub_req_i.addr)};
 
   wwk_tmr_reg #(
-      .Width    ($bits(host_stage_t)),
+      .Width    ($bits(stage_t)),
       .TmrEnable(Cfg.TmrEnable)
   ) u_host_stage (
       .clk_i     (clk_i),
@@ -318,7 +348,7 @@ module wwk_edac_issue
   );
 
   wwk_tmr_reg #(
-      .Width    ($bits(scrub_stage_t)),
+      .Width    ($bits(scrub_held_t)),
       .TmrEnable(Cfg.TmrEnable)
   ) u_scrub_stage (
       .clk_i     (clk_i),
@@ -333,9 +363,17 @@ module wwk_edac_issue
     held_code_q <= head_code;
   end
 
-  assign host_stage_o  = host_stage_q;
-  assign scrub_stage_o = scrub_stage_q;
-  assign held_code_o   = held_code_q;
+  assign host_stage_o = '{
+          valid: host_stage_q.valid,
+          access : '{
+              op: host_stage_q.access.op,
+              addr: stage_addr,
+              strb: host_stage_q.access.strb,
+              marked: host_stage_q.access.marked
+          }
+      };
+  assign scrub_stage_o = '{valid: scrub_stage_q.valid, addr: word_addr(scrub_stage_q.addr)};
+  assign held_code_o = held_code_q;
 
   // WRITE-BACK REGISTERS
   // A correction is judged against the register as it leaves this cycle. The register is free
@@ -359,9 +397,14 @@ module wwk_edac_issue
   index_t host_correction_index;
   index_t scrub_correction_index;
 
-  assign host_correction_bank   = bank_of(host_correction_i.addr);
-  assign scrub_correction_bank  = bank_of(scrub_correction_i.addr);
-  assign host_correction_index  = index_of(host_correction_i.addr);
+  // A host correction can only come from a read in decode, which holds its bank's port, so the
+  // stage register picks the offered word early and the late error flags only gate the load.
+  logic host_stage_read;
+
+  assign host_stage_read = host_stage_q.valid && host_stage_q.access.op == OpRead;
+  assign host_correction_bank = bank_of(host_correction_i.addr);
+  assign scrub_correction_bank = bank_of(scrub_correction_i.addr);
+  assign host_correction_index = index_of(host_correction_i.addr);
   assign scrub_correction_index = index_of(scrub_correction_i.addr);
 
   for (genvar bank = 0; bank < Banks; bank++) begin : gen_bank
@@ -373,6 +416,7 @@ module wwk_edac_issue
     logic             waited;  // ScrubStarve cycles or more
     logic             host_here;
     logic             scrub_here;
+    logic             host_select;  // the host read in decode uses this bank
     logic             offered;
     index_t           offered_index;
     code_t            offered_code;
@@ -383,8 +427,9 @@ module wwk_edac_issue
 
     assign host_here = host_correction_i.valid && host_correction_bank == bank_t'(bank);
     assign scrub_here = scrub_correction_i.valid && scrub_correction_bank == bank_t'(bank);
-    assign offered_index = host_here ? host_correction_index : scrub_correction_index;
-    assign offered_code = host_here ? host_correction_code_i : scrub_correction_code_i;
+    assign host_select = host_stage_read && host_correction_bank == bank_t'(bank);
+    assign offered_index = host_select ? host_correction_index : scrub_correction_index;
+    assign offered_code = host_select ? host_correction_code_i : scrub_correction_code_i;
 
     assign written_over = writeback_q.valid && grant_host[bank] && head_write
         && head_index == writeback_q.index;
@@ -424,11 +469,7 @@ module wwk_edac_issue
     // A count that fails its check restarts from zero, which only delays a starving write-back.
     // The check is kept off the port path, because an upset that raises the count for one cycle
     // only lets the write-back go before the host once.
-    if (Cfg.ScrubStarve > 0) begin : gen_wait
-      assign waited = wait_q >= WaitLimit;
-    end else begin : gen_no_wait
-      assign waited = 1'b1;
-    end
+    assign waited = wait_q >= WaitLimit;
 
     assign wait_d = stays && wait_ok[bank] ? wait_q + wait_t'(!waited) : '0;
 
@@ -509,7 +550,7 @@ module wwk_edac_issue
   a_issue_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       |grant_host |-> issue && grant_host[bank_of(
-      head.addr
+      head_addr
   )])
   else $error("host grant on a bank other than the head's");
 
@@ -524,7 +565,7 @@ module wwk_edac_issue
 
   a_scrub_hazard :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      scrub_gnt_o |-> !(stage_partial && scrub_req_i.addr == host_stage_q.access.addr))
+      scrub_gnt_o |-> !(stage_partial && scrub_req_i.addr == stage_addr))
   else $error("scrub read issued to the word of the partial write in decode");
 
   a_scrub_grant_request :
@@ -550,10 +591,11 @@ module wwk_edac_issue
   end
 
   a_merge_reserved :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      merge_write_i.valid |-> reservation_q[bank_of(
-      merge_write_i.addr
-  )])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) merge_write_i.valid |-> $onehot(
+      reservation_q
+  ) && merge_write_i.index == addr_t'(index_of(
+      $past(stage_addr)
+  )))
   else $error("merged word written outside its reserved slot");
 
   a_sweep_alone :
@@ -571,6 +613,20 @@ module wwk_edac_issue
       scrub_correction_i.addr
   ))
   else $error("two corrections for one bank in one cycle");
+
+  a_host_correction_staged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_correction_i.valid |-> host_stage_read && host_correction_i.addr == stage_addr)
+  else $error("host correction without a read in decode");
+
+  a_scrub_correction_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scrub_correction_i.valid && host_stage_read |-> bank_of(
+      scrub_correction_i.addr
+  ) != bank_of(
+      stage_addr
+  ))
+  else $error("scrub correction on the bank of the host read in decode");
 
   a_no_correction_in_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -593,26 +649,33 @@ module wwk_edac_issue
 
   for (genvar bank = 0; bank < Banks; bank++) begin : gen_wb_check
     logic        host_write_here;
+    logic        port_write;  // a host or merged write seen at the bank port
     logic        stale_q;
+    logic        overwritten_q;
     logic        stopped_q;  // init stop or count restart since the load
     int unsigned age_q;
     int unsigned starved_q;
 
     assign host_write_here = grant_host[bank] && head_write;
+    assign port_write = bank_ce_o[bank] && bank_we_o[bank] && !grant_wb[bank] && !init_write_i.valid;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        stale_q   <= 1'b0;
-        stopped_q <= 1'b0;
-        age_q     <= 0;
-        starved_q <= 0;
+        stale_q       <= 1'b0;
+        overwritten_q <= 1'b0;
+        stopped_q     <= 1'b0;
+        age_q         <= 0;
+        starved_q     <= 0;
       end else begin
         if (wb_load[bank]) begin
-          stale_q   <= host_write_here && head_index == gen_bank[bank].offered_index;
-          stopped_q <= init_stop_i || !wait_ok[bank];
-          age_q     <= 0;
+          stale_q       <= host_write_here && head_index == gen_bank[bank].offered_index;
+          overwritten_q <= port_write && bank_addr_o[bank] == gen_bank[bank].offered_index;
+          stopped_q     <= init_stop_i || !wait_ok[bank];
+          age_q         <= 0;
         end else begin
           stale_q <= stale_q || (wb_valid[bank] && host_write_here && head_index == wb_index[bank]);
+          overwritten_q <= overwritten_q
+              || (wb_valid[bank] && port_write && bank_addr_o[bank] == wb_index[bank]);
           stopped_q <= stopped_q || init_stop_i || !wait_ok[bank];
           age_q <= age_q + 1;
         end
@@ -623,6 +686,12 @@ module wwk_edac_issue
     a_wb_not_stale :
     assert property (@(posedge clk_i) disable iff (!rst_ni) grant_wb[bank] |-> !stale_q)
     else $error("bank %0d write-back written after a younger host write to its word", bank);
+
+    // The same rule seen at the port, apart from the issue logic: no write but the sweep may reach
+    // the word between the decode of the read and the write-back.
+    a_wb_not_overwritten :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) grant_wb[bank] |-> !overwritten_q)
+    else $error("bank %0d write-back written over a newer word", bank);
 
     a_wb_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -636,24 +705,22 @@ module wwk_edac_issue
   end
 
   // A starving scrub read is held at most by two reserved slots and one starving write-back.
-  if (Cfg.ScrubStarve >= 3) begin : gen_scrub_check
-    int unsigned scrub_starved_q;
+  int unsigned scrub_starved_q;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        scrub_starved_q <= 0;
-      end else if (scrub_req_i.valid && scrub_req_i.starving && !scrub_gnt_o) begin
-        scrub_starved_q <= scrub_starved_q + 1;
-      end else begin
-        scrub_starved_q <= 0;
-      end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_starved_q <= 0;
+    end else if (scrub_req_i.valid && scrub_req_i.starving && !scrub_gnt_o) begin
+      scrub_starved_q <= scrub_starved_q + 1;
+    end else begin
+      scrub_starved_q <= 0;
     end
-
-    a_scrub_starving_served :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        scrub_req_i.valid && scrub_req_i.starving && !scrub_gnt_o |-> scrub_starved_q < 3)
-    else $error("starving scrub read passed over four times");
   end
+
+  a_scrub_starving_served :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scrub_req_i.valid && scrub_req_i.starving && !scrub_gnt_o |-> scrub_starved_q < 3)
+  else $error("starving scrub read passed over four times");
 `endif
 
 endmodule

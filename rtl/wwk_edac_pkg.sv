@@ -18,8 +18,8 @@ package wwk_edac_pkg;
   typedef struct packed {
     bit          TmrEnable;
     int unsigned Banks;             // 1, 2 or 4
-    int unsigned BankWords;         // words per bank, a power of two
-    int unsigned ScrubStarve;       // cycles a write-back or scrub read waits before it goes first
+    int unsigned BankWords;         // words per bank, a power of two from 2
+    int unsigned ScrubStarve;       // wait before a write-back or scrub read goes first, 2 to 255
     int unsigned ScrubPeriodReset;  // cycles between scrub reads after reset, 0 stops
   } edac_cfg_t;
 
@@ -98,9 +98,10 @@ package wwk_edac_pkg;
   } scrub_stage_t;
 
   // Merged word of a partial write, written in the slot reserved at its issue
+  // The reservation names the bank, so only the word within the bank is carried.
   typedef struct packed {
     logic  valid;
-    addr_t addr;
+    addr_t index;
   } merge_write_t;
 
   // Single-bit error found by a read, offered to the write-back register of its bank

@@ -50,6 +50,8 @@ module wwk_edac_regs
   localparam int unsigned CtrlWritebackEnable = 1;
   localparam int unsigned CtrlInitStart = 8;
   localparam int unsigned CtrlW = 2;  // stored bits, INIT_START reads 0
+  localparam logic [CtrlW-1:0] CtrlReset = '1;
+  localparam logic [PeriodW-1:0] ScrubPeriodReset = PeriodW'(Cfg.ScrubPeriodReset);
   localparam int unsigned LogValid = 31;
   localparam int unsigned LogClearLane = LogValid / 8;
 
@@ -71,7 +73,7 @@ module wwk_edac_regs
   localparam int unsigned NumCounters = 11;
   localparam word_t RegCounterLast = RegCounterFirst + word_t'(NumCounters - 1);
   localparam int unsigned StepW = BankCountW;
-  localparam int unsigned NumTmr = 6;
+  localparam int unsigned NumTmr = 4;
 
   typedef logic [StepW-1:0] step_t;
 
@@ -127,8 +129,10 @@ module wwk_edac_regs
   // CONTROL REGISTERS
   logic   [  CtrlW-1:0] ctrl_q;
   logic   [  CtrlW-1:0] ctrl_d;
+  logic                 ctrl_ok;
   logic   [PeriodW-1:0] scrub_period_q;
   logic   [PeriodW-1:0] scrub_period_d;
+  logic                 scrub_period_ok;
   logic                 inject_arm_q;
   logic                 inject_arm_d;
   logic   [   IrqW-1:0] irq_enable_q;
@@ -139,9 +143,10 @@ module wwk_edac_regs
   check_t               inject_check_d;
   logic                 init_start;
 
+  // A failed check reloads the reset value, which keeps the scrubber and write-backs running.
   always_comb begin
-    ctrl_d = ctrl_q;
-    scrub_period_d = scrub_period_q;
+    ctrl_d = ctrl_ok ? ctrl_q : CtrlReset;
+    scrub_period_d = scrub_period_ok ? scrub_period_q : ScrubPeriodReset;
     inject_arm_d = inject_arm_q;
     irq_enable_d = irq_enable_q;
     inject_data_d = inject_data_q;
@@ -150,10 +155,10 @@ module wwk_edac_regs
     if (write) begin
       case (word)
         RegCtrl: begin
-          ctrl_d = (ctrl_q & ~write_mask[CtrlW-1:0]) | write_ones[CtrlW-1:0];
+          ctrl_d = (ctrl_d & ~write_mask[CtrlW-1:0]) | write_ones[CtrlW-1:0];
         end
         RegScrubPeriod: begin
-          scrub_period_d = (scrub_period_q & ~write_mask[PeriodW-1:0]) | write_ones[PeriodW-1:0];
+          scrub_period_d = (scrub_period_d & ~write_mask[PeriodW-1:0]) | write_ones[PeriodW-1:0];
         end
         RegInjectData: begin
           inject_data_d = (inject_data_q & ~write_mask[DataW-1:0]) | write_ones[DataW-1:0];
@@ -184,28 +189,30 @@ module wwk_edac_regs
   // cycle.
   assign init_start = write && word == RegCtrl && write_ones[CtrlInitStart];
 
-  wwk_tmr_reg #(
+  // SCRUB_EN, WB_EN and SCRUB_PERIOD only decide when words are read and repaired, so an upset
+  // there cannot write a wrong word. They are checked by parity rather than voted.
+  wwk_parity_reg #(
       .Width     (CtrlW),
       .TmrEnable (Cfg.TmrEnable),
-      .ResetValue('1)
+      .ResetValue(CtrlReset)
   ) u_ctrl (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .d_i       (ctrl_d),
-      .q_o       (ctrl_q),
-      .disagree_o(tmr_pairs[0])
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (ctrl_d),
+      .q_o   (ctrl_q),
+      .ok_o  (ctrl_ok)
   );
 
-  wwk_tmr_reg #(
+  wwk_parity_reg #(
       .Width     (PeriodW),
       .TmrEnable (Cfg.TmrEnable),
-      .ResetValue(PeriodW'(Cfg.ScrubPeriodReset))
+      .ResetValue(ScrubPeriodReset)
   ) u_scrub_period (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .d_i       (scrub_period_d),
-      .q_o       (scrub_period_q),
-      .disagree_o(tmr_pairs[1])
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (scrub_period_d),
+      .q_o   (scrub_period_q),
+      .ok_o  (scrub_period_ok)
   );
 
   wwk_tmr_reg #(
@@ -217,7 +224,7 @@ module wwk_edac_regs
       .rst_ni    (rst_ni),
       .d_i       (inject_arm_d),
       .q_o       (inject_arm_q),
-      .disagree_o(tmr_pairs[2])
+      .disagree_o(tmr_pairs[0])
   );
 
   wwk_tmr_reg #(
@@ -229,7 +236,7 @@ module wwk_edac_regs
       .rst_ni    (rst_ni),
       .d_i       (irq_enable_d),
       .q_o       (irq_enable_q),
-      .disagree_o(tmr_pairs[3])
+      .disagree_o(tmr_pairs[1])
   );
 
   // INJECTION MASKS
@@ -275,7 +282,7 @@ module wwk_edac_regs
   assign disagree[0] = tmr_pairs_q[0] && !tmr_pairs_q[1];
   assign disagree[1] = tmr_pairs_q[0] && tmr_pairs_q[1];
   assign disagree[2] = !tmr_pairs_q[0] && tmr_pairs_q[1];
-  assign parity_err  = event_i.parity_err;
+  assign parity_err  = event_i.parity_err || !ctrl_ok || !scrub_period_ok;
 
   // MEMORY ERRORS
   error_report_t host_error;
@@ -323,6 +330,22 @@ module wwk_edac_regs
     count_step[CountDisagree2] = step_t'(disagree[2]);
   end
 
+  // The DISAGREE counters share one adder, because at most one of them moves in a cycle.
+  count_t            disagree_count;
+  logic   [CountW:0] disagree_sum;
+  count_t            disagree_stepped;
+
+  always_comb begin
+    case (tmr_pairs_q)
+      2'b01:   disagree_count = count_q[CountDisagree0];
+      2'b11:   disagree_count = count_q[CountDisagree1];
+      default: disagree_count = count_q[CountDisagree2];
+    endcase
+  end
+
+  assign disagree_sum = {1'b0, disagree_count} + (CountW + 1)'(1);
+  assign disagree_stepped = disagree_sum[CountW] ? '1 : disagree_sum[CountW-1:0];
+
   // Every possible sum is formed from the flops alone and the step only selects one, because the
   // error reports arrive from the decoders late in the cycle. A clear that meets an event leaves
   // the event's count, so the event is not lost.
@@ -332,11 +355,15 @@ module wwk_edac_regs
     count_t [MaxStep:1] stepped;
     count_t             count_d;
 
-    for (genvar step = 1; step <= MaxStep; step++) begin : gen_sum
-      logic [CountW:0] sum;
+    if (counter >= CountDisagree0) begin : gen_shared_sum
+      assign stepped[1] = disagree_stepped;
+    end else begin : gen_own_sum
+      for (genvar step = 1; step <= MaxStep; step++) begin : gen_sum
+        logic [CountW:0] sum;
 
-      assign sum = {1'b0, count_q[counter]} + (CountW + 1)'(step);
-      assign stepped[step] = sum[CountW] ? '1 : sum[CountW-1:0];
+        assign sum = {1'b0, count_q[counter]} + (CountW + 1)'(step);
+        assign stepped[step] = sum[CountW] ? '1 : sum[CountW-1:0];
+      end
     end
 
     always_comb begin
@@ -446,7 +473,7 @@ module wwk_edac_regs
       .rst_ni    (rst_ni),
       .d_i       (irq_d),
       .q_o       (irq_q),
-      .disagree_o(tmr_pairs[4])
+      .disagree_o(tmr_pairs[2])
   );
 
   assign irq_o = irq_q.irq;
@@ -525,7 +552,7 @@ module wwk_edac_regs
       .done_i   (access),
       .rdata_i  (mapped ? read_word : '0),
       .error_i  (!mapped),
-      .tmr_err_o(tmr_pairs[5])
+      .tmr_err_o(tmr_pairs[3])
   );
 
   always_comb begin
@@ -566,6 +593,41 @@ module wwk_edac_regs
       int'(event_i.wb_written) <= Cfg.Banks && int'(event_i.wb_cancelled) <= Cfg.Banks &&
       int'(event_i.wb_skipped) <= 2)
   else $error("more write-back events in one cycle than there are banks");
+
+  // Parity reload: the reset value, with the lanes of a write in the same cycle on top
+  logic [  CtrlW-1:0] ctrl_reloaded;
+  logic [PeriodW-1:0] scrub_period_reloaded;
+
+  always_comb begin
+    ctrl_reloaded = CtrlReset;
+    scrub_period_reloaded = ScrubPeriodReset;
+    for (int unsigned index = 0; index < PeriodW; index++) begin
+      if (write && word == RegScrubPeriod && access_strb[index/8]) begin
+        scrub_period_reloaded[index] = access_wdata[index];
+      end
+      if (index < CtrlW && write && word == RegCtrl && access_strb[index/8]) begin
+        ctrl_reloaded[index] = access_wdata[index];
+      end
+    end
+  end
+
+  // A second upset in the next cycle fails the check again, so it is left out.
+  ctrl_reload_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ctrl_ok |=> !ctrl_ok || ctrl_q == $past(
+      ctrl_reloaded
+  ))
+  else $error("CTRL kept an upset value after its failed check");
+
+  scrub_period_reload_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !scrub_period_ok |=> !scrub_period_ok || scrub_period_q == $past(
+      scrub_period_reloaded
+  ))
+  else $error("SCRUB_PERIOD kept an upset value after its failed check");
+
+  disagree_one_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(disagree))
+  else $error("two DISAGREE counters step in one cycle");
 
   // Control
   init_start_a :

@@ -27,7 +27,7 @@ module wwk_edac_scrub
   localparam int unsigned BankBits = $clog2(Cfg.Banks);
   localparam int unsigned BankAddrW = $clog2(Cfg.BankWords);
   localparam int unsigned PositionW = BankBits + BankAddrW;
-  localparam int unsigned WaitW = Cfg.ScrubStarve > 0 ? $clog2(Cfg.ScrubStarve + 1) : 1;
+  localparam int unsigned WaitW = $clog2(Cfg.ScrubStarve + 1);
 
   typedef logic [BankAddrW-1:0] index_t;
   typedef logic [PositionW-1:0] position_t;
@@ -270,28 +270,26 @@ module wwk_edac_scrub
   else $error("sweep ended away from the last word");
 
   // Starvation flag, raised exactly when the request has waited ScrubStarve cycles
-  if (Cfg.ScrubStarve > 0) begin : gen_starve_check
-    // verilog_format: off
-    property starve_after_wait;
-      @(posedge clk_i) disable iff (!rst_ni)
-      (waiting && wait_ok) [*Cfg.ScrubStarve] ##1 (scrub_req_o.valid && wait_ok)
-      |-> scrub_req_o.starving;
-    endproperty
+  // verilog_format: off
+  property starve_after_wait;
+    @(posedge clk_i) disable iff (!rst_ni)
+    (waiting && wait_ok) [*Cfg.ScrubStarve] ##1 (scrub_req_o.valid && wait_ok)
+    |-> scrub_req_o.starving;
+  endproperty
 
-    property starve_not_early;
-      @(posedge clk_i) disable iff (!rst_ni)
-      !waiting ##1 waiting |-> !scrub_req_o.starving [*Cfg.ScrubStarve];
-    endproperty
-    // verilog_format: on
+  property starve_not_early;
+    @(posedge clk_i) disable iff (!rst_ni)
+    !waiting ##1 waiting |-> !scrub_req_o.starving [*Cfg.ScrubStarve];
+  endproperty
+  // verilog_format: on
 
-    a_starve_after_wait :
-    assert property (starve_after_wait)
-    else $error("scrub read waited %0d cycles and does not starve", Cfg.ScrubStarve);
+  a_starve_after_wait :
+  assert property (starve_after_wait)
+  else $error("scrub read waited %0d cycles and does not starve", Cfg.ScrubStarve);
 
-    a_starve_not_early :
-    assert property (starve_not_early)
-    else $error("scrub read starves before it waited %0d cycles", Cfg.ScrubStarve);
-  end
+  a_starve_not_early :
+  assert property (starve_not_early)
+  else $error("scrub read starves before it waited %0d cycles", Cfg.ScrubStarve);
 
   // Timer
   a_period :
