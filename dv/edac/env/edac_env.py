@@ -10,7 +10,7 @@ from cocotbext.apb import ApbBus, ApbMaster
 from apb_watch import reset_apb_host
 from edac_agents import HostItem, RequestDriver, ResponseSink
 from edac_backdoor import Memory
-from edac_code import DATA_MASK
+from edac_code import CODE_MASK, DATA_MASK
 from edac_model import (
     COUNTERS, CTRL, CTRL_INIT_START, ERROR_LOG, IRQ_STATUS, REGISTER_NAMES, STATUS, EdacConfig, EdacModel,
     Response, strobe_mask,
@@ -107,6 +107,9 @@ class EdacEnv:
         self.check_irq_pin = True
         self.watchers = []        # called with the edge at every falling edge, before the loop's work
         self.wb_clean = {}        # bank: stored bits of the word its write-back register repairs
+        self.write_checks = []    # host writes whose stored word the backdoor has not shown yet
+        self.check_writes = True
+        self.writes_checked = 0
         self._memory = None
 
         logging.getLogger("cocotb.apb_host").setLevel(logging.WARNING)
@@ -183,6 +186,7 @@ class EdacEnv:
         self.rsp_offered = None
         self.irq_model = None
         self.wb_clean.clear()
+        self.write_checks.clear()
         self.init_started = None
         self.apb_current = None
         self.apb_pending.clear()
@@ -244,6 +248,7 @@ class EdacEnv:
                 watcher(self.edge)
             if not self.reset_left and not self.in_reset:
                 self._watch_writebacks(self.edge)
+                self._watch_writes(self.edge)
             if self.reset_left:
                 self._reset_cycle()
                 continue
@@ -325,6 +330,8 @@ class EdacEnv:
                 self.host.taken(edge + 1)
                 item.expect = model.take(request, edge + 1)
                 self.expects.append(item.expect)
+                if request.write and request.addr < self.config.words and self.check_writes:
+                    self.write_checks.append(item.expect)
                 self.takes.append(edge + 1)
                 self.last_activity = edge
         else:
@@ -340,24 +347,62 @@ class EdacEnv:
     def _watch_writebacks(self, edge):
         """Tell the model when a write-back reaches the RAM, for words whose repaired bits the
         backdoor knows. Others count as written at their bound."""
-        if self._memory is None:
+        if not any(self.model.wb):
             return
         for bank, register in enumerate(self.model.wb):
             if register is None:
                 continue
             if not register.observed:
-                clean = self._memory.codeword(register.addr)
+                clean = self.memory.codeword(register.addr)
+                if register.data is not None:
+                    clean = self.model.encode(register.data)
                 if clean is None:
                     continue
                 register.observed = True
                 self.wb_clean[bank] = clean
-            if self._memory.read(register.addr) == self.wb_clean[bank]:
+            if self.memory.read(register.addr) == self.wb_clean[bank]:
                 self.log.debug("edge %d: write-back of %#06x written", edge, register.addr)
                 self.model.writeback_written(bank, edge)
         late = self.model.overdue(edge)
         if late:
             self.fail(f"write-back of {late[0].addr:#06x} loaded at edge {late[0].loaded} is not written "
                       f"within {self.config.wb_bound} cycles")
+
+    def _watch_writes(self, edge):
+        """Stored word of every host write against the model's encoding of its data and injected
+        flips. The word must show by the edge after the decode, where a partial write stores its
+        merged word. A partial write that failed must leave the word as it was."""
+        if not self.write_checks:
+            return
+        model = self.model
+        waiting = []
+        for expect in self.write_checks:
+            addr = expect.request.addr
+            if model.word(addr).version != expect.version:
+                continue  # a newer write, an init start or a reset took the word over
+            want = model.stored_word(addr)
+            got = self.memory.read(addr)
+            due = expect.seen is not None and edge >= expect.seen + 1
+            if expect.error:
+                if due and got != want:
+                    self.fail(f"{expect.request} failed but changed the stored word to "
+                              f"{self._hex(got)}, the model keeps {want:#012x}")
+                if not due:
+                    waiting.append(expect)
+                else:
+                    self.writes_checked += 1
+            elif got != want:
+                if due:
+                    self.fail(f"{expect.request} decoded at edge {expect.seen}: stored word {self._hex(got)}, "
+                              f"the model's encoding is {want:#012x}")
+                waiting.append(expect)
+            else:
+                self.writes_checked += 1
+        self.write_checks = waiting
+
+    @staticmethod
+    def _hex(value):
+        return "unknown" if value is None else f"{value:#012x}"
 
     irq_model = None
     irq_unsure_until = 0
@@ -519,21 +564,27 @@ class EdacEnv:
         await self.check_counters()
         await self.check_irq()
         stats = self.latency_stats()
-        self.log.info("finished: %d requests, %s", len(self.expects), stats)
+        self.log.info("finished: %d requests, %d stored words of host writes checked, %s", len(self.expects),
+                      self.writes_checked, stats)
         return stats
 
     def check_memory(self, addresses=None):
-        """Data bits of every stored word (or of `addresses`) against the model, through the
-        backdoor. Words with flips the model knows of are compared with the flips applied."""
+        """Every stored word (or those of `addresses`) against the model, through the backdoor: the
+        39 stored bits where the model knows the code, else the data bits with the flips applied."""
         wrong = []
         for addr in range(self.config.words) if addresses is None else addresses:
             stored = self.memory.read(addr)
             word = self.model.word(addr)
-            want = (word.data ^ word.flips) & DATA_MASK
-            if stored is None or stored & DATA_MASK != want:
+            if self.model.code is not None:
+                want = self.model.stored_word(addr)
+                mask = CODE_MASK
+            else:
+                want = (word.data ^ word.flips) & DATA_MASK
+                mask = DATA_MASK
+            if stored is None or stored & mask != want:
                 wrong.append((addr, stored, want))
         if wrong:
-            shown = ", ".join(f"{addr:#06x}: {stored if stored is None else hex(stored)} not {want:#010x}"
+            shown = ", ".join(f"{addr:#06x}: {self._hex(stored)} not {want:#012x}"
                               for addr, stored, want in wrong[:6])
             self.fail(f"{len(wrong)} stored words differ from the model: {shown}")
 

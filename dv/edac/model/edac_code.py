@@ -28,7 +28,7 @@ class Hsiao:
         if len(columns) != DATA_BITS:
             raise ValueError(f"{len(columns)} data columns, expected {DATA_BITS}")
         if any(weight(column) % 2 == 0 for column in columns):
-            raise ValueError("a Hsiao column has odd weight")
+            raise ValueError("every Hsiao column has odd weight")
         units = [1 << bit for bit in range(CHECK_BITS)]
         if len(set(columns)) != DATA_BITS or set(columns) & set(units):
             raise ValueError("the columns must differ from each other and from the check columns")

@@ -2,7 +2,7 @@ from collections import deque
 from dataclasses import dataclass, field
 
 from edac_code import (
-    CHECK_BITS, CHECK_MASK, CLEAN, CODE_MASK, DATA_BITS, DATA_MASK, DOUBLE, SINGLE, UNKNOWN, error_class,
+    CHECK_BITS, CHECK_MASK, CLEAN, CODE_MASK, DATA_BITS, DATA_MASK, DOUBLE, SINGLE, UNKNOWN, design_code, error_class,
 )
 
 # SIZES
@@ -101,12 +101,16 @@ REGISTER_NAMES = {addr: spec[0] for addr, spec in REGISTERS.items()}
 REGISTER_BY_NAME = {name: addr for addr, name in REGISTER_NAMES.items()}
 WRITABLE = tuple(addr for addr, spec in REGISTERS.items() if spec[1] in (RW, W1C, WC, LOG))
 
+DESIGN_CODE = design_code()
+
+
 class ModelError(AssertionError):
     """The design did something the specification does not allow."""
 
 
 class Undetermined(ValueError):
-    """The model cannot tell what the design must do, e.g. three flipped bits without the check matrix."""
+    """The model cannot tell what the design must do, e.g. three flipped bits in a model built without
+    the check matrix."""
 
 
 @dataclass(frozen=True)
@@ -194,6 +198,7 @@ class WriteBack:
     loaded: int        # edge at which the register was loaded (decode edge, or the first edge it was seen)
     state: str = "waiting"  # then "written", or "dropped" by a host write or an init start
     observed: bool = False  # the testbench reports its write, so the bound does not write it
+    data: int = None   # corrected data it writes, where the model knows the code
 
 
 @dataclass
@@ -230,14 +235,18 @@ class EdacModel:
     latest, and before then the model leaves open what depends on it (the corrected flag of a
     read of the same word, and whether a host write or an init start dropped it).
 
+    Stored words are judged by the design's check matrix, so any pattern of flips has an exact
+    outcome. A model built with code=None judges by the number of flips instead and leaves three
+    or more undetermined.
+
     The scrub position and the sweep count are not predicted: SCRUB_POSITION and SWEEPS read
     as None, and the scrub tests bound them. scrub_read() applies the effect of one scrub read
     for tests that know when it happened.
     """
 
-    def __init__(self, config=EdacConfig(), code=None):
+    def __init__(self, config=EdacConfig(), code=DESIGN_CODE):
         self.config = config
-        self.code = code  # Hsiao code of the design, once known: decodes three or more flips exactly
+        self.code = code
         self.memory = {}
         self.reset()
 
@@ -322,6 +331,8 @@ class EdacModel:
         word = self.word(register.addr)
         if word.version != register.version:
             raise ModelError(f"write-back of {register.addr:#06x} outlived a newer write")
+        if register.data is not None:
+            word.data = register.data
         word.flips = 0
         self.count(WB_WRITTEN)
         register.state = "written"
@@ -354,6 +365,11 @@ class EdacModel:
                                "matrix is not known to the model")
         data = word.data ^ (word.flips & DATA_MASK) if state == DOUBLE else word.data
         return data, state
+
+    def encode(self, data):
+        if self.code is None:
+            raise Undetermined("the check matrix is not known to the model")
+        return self.code.encode(data)
 
     def stored_word(self, addr):
         """The 39 stored bits, where the code is known."""
@@ -501,7 +517,8 @@ class EdacModel:
             return
         register = self.wb[bank]
         if register is None:
-            self.wb[bank] = WriteBack(addr, version, edge)
+            data = self.state(addr)[0] if self.code is not None else None
+            self.wb[bank] = WriteBack(addr, version, edge, data=data)
         elif register.addr == addr:
             pass
         else:

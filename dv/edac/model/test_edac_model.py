@@ -3,7 +3,10 @@ import random
 
 import pytest
 
-from edac_code import CHECK_MASK, CODE_BITS, CODE_MASK, DATA_BITS, DATA_MASK, CLEAN, DOUBLE, SINGLE, example_code
+from edac_code import (
+    CHECK_BITS, CHECK_MASK, CODE_BITS, CODE_MASK, DATA_BITS, DATA_MASK, CLEAN, DESIGN_COLUMNS, DESIGN_INVERTED, DOUBLE,
+    SINGLE, design_code, example_code, weight,
+)
 from edac_model import (
     BUILD, COUNT_MAX, COUNTERS, CORRECTED_HOST, CORRECTED_SCRUB, CTRL, CTRL_INIT_START, ERROR_LOG, ID, ID_VALUE,
     INJECT_ARM, INJECT_CHECK, INJECT_DATA, IRQ_CORRECTED, IRQ_ENABLE, IRQ_INIT_DONE, IRQ_STATUS, IRQ_UNCORRECTABLE,
@@ -51,6 +54,62 @@ def test_code_stuck_words_are_uncorrectable():
     code = example_code()
     assert code.decode(0)[1] == DOUBLE
     assert code.decode(CODE_MASK)[1] == DOUBLE
+
+
+# DESIGN CODE
+
+DESIGN_DATA = [0, DATA_MASK, *(1 << bit for bit in range(DATA_BITS)), 0x1234_5678, 0xA5A5_5A5A, 0x8000_0001]
+
+
+def test_design_columns_are_the_balanced_weight_three_set():
+    left_out = {0b0000111, 0b0001011, 0b1110000}
+    expected = [value for value in range(1 << CHECK_BITS) if weight(value) == 3 and value not in left_out]
+    assert DESIGN_COLUMNS == expected
+    rows = [sum(column >> row & 1 for column in DESIGN_COLUMNS) for row in range(CHECK_BITS)]
+    assert rows == [13, 13, 14, 14, 14, 14, 14]
+    assert DESIGN_INVERTED == 0b11
+
+
+def test_design_code_init_and_all_ones_words():
+    code = design_code()
+    assert code.encode(0) == 0x03_0000_0000
+    assert code.encode(DATA_MASK) == 0x00_FFFF_FFFF
+
+
+@pytest.mark.parametrize("data", DESIGN_DATA)
+def test_design_code_every_single_and_double(data):
+    code = design_code()
+    word = code.encode(data)
+    assert code.decode(word) == (data, CLEAN, None)
+    for bit in range(CODE_BITS):
+        assert code.decode(word ^ 1 << bit) == (data, SINGLE, bit)
+    for first, second in itertools.combinations(range(CODE_BITS), 2):
+        flipped = word ^ 1 << first ^ 1 << second
+        assert code.decode(flipped) == (flipped & DATA_MASK, DOUBLE, None)
+
+
+def test_design_code_raw_words():
+    code = design_code()
+    assert code.syndrome(0) == 0b0000011
+    assert code.syndrome(CODE_MASK) == 0b1111111
+    assert code.decode(0) == (0, DOUBLE, None)
+    assert code.decode(CODE_MASK) == (DATA_MASK, DOUBLE, None)
+
+    # one more flip keeps the all-ones word uncorrectable, not so the all-zero word
+    ones = [code.decode(CODE_MASK ^ 1 << bit)[1] for bit in range(CODE_BITS)]
+    zeros = [code.decode(1 << bit)[1] for bit in range(CODE_BITS)]
+    assert ones.count(SINGLE) == 0
+    assert zeros.count(SINGLE) == 28
+
+
+def test_design_code_odd_syndromes_off_the_columns_are_uncorrectable():
+    code = design_code()
+    columns = set(DESIGN_COLUMNS) | {1 << bit for bit in range(CHECK_BITS)}
+    for syndrome in range(1, 1 << CHECK_BITS):
+        # a check-bit-only pattern gives exactly this syndrome on a clean word
+        word = code.encode(0) ^ syndrome << DATA_BITS
+        state = code.decode(word)[1]
+        assert state == (SINGLE if syndrome in columns else DOUBLE), f"syndrome {syndrome:07b}"
 
 
 # REGISTERS
@@ -281,15 +340,47 @@ def test_irq_follows_enable():
 
 
 def test_three_flips_need_the_code():
-    model = ready_model()
-    model.flip(1, 0b111)
+    counting = ready_model(code=None)
+    counting.flip(1, 0b111)
     with pytest.raises(Undetermined):
-        model.take(Request(False, 1), 100)
+        counting.take(Request(False, 1), 100)
     coded = ready_model(code=example_code())
     coded.flip(1, 0b111)
     coded.take(Request(False, 1), 100)
     assert coded.stored_word(1) == example_code().encode(0) ^ 0b111
     assert CHECK_MASK << DATA_BITS | DATA_MASK == CODE_MASK
+
+
+def test_three_flips_with_the_design_code():
+    model = ready_model()
+    code = design_code()
+    run(model, Request(True, 8, 0x0F0F_0F0F), 100)
+    stored = code.encode(0x0F0F_0F0F)
+
+    # d0, d1 and c3: columns 0001101 ^ 0001110 ^ 0001000 = 0001011, a column left out
+    model.flip(8, 1 << 0 | 1 << 1 | 1 << 35)
+    expect = run(model, Request(False, 8), 110)
+    assert (expect.rdata, expect.error) == ((stored ^ 0b11) & DATA_MASK, 1)
+
+    # d0, d1 and c0: syndrome 0000010, read as a single error of c1 and written back so
+    model.flip(8, 1 << 35 | 1 << 32)
+    expect = run(model, Request(False, 8), 120)
+    assert (expect.rdata, expect.corrected, expect.error) == (0x0F0F_0F0C, 1, 0)
+    model.settle(122)
+    assert model.stored_word(8) == code.encode(0x0F0F_0F0C)
+    assert run(model, Request(False, 8), 200).corrected == 0
+
+
+def test_raw_words_in_the_model():
+    model = ready_model()
+    code = design_code()
+    for addr, raw in ((3, 0), (5, CODE_MASK)):
+        model.flip(addr, code.encode(0) ^ raw)
+        assert model.stored_word(addr) == raw
+        expect = run(model, Request(False, addr), 100 + addr * 10)
+        assert (expect.rdata, expect.corrected, expect.error) == (raw & DATA_MASK, 0, 1)
+    assert model.counters[UNCORRECTABLE] == 2
+    assert model.wb_waiting() == [False, False]
 
 
 def test_upset_counts():

@@ -76,6 +76,11 @@ module wwk_edac_tb
       .apb_psel   (apb_psel),
       .apb_penable(apb_penable),
       .apb_pwrite (apb_pwrite),
+      .apb_paddr  (apb_paddr),
+      .apb_pwdata (apb_pwdata),
+      .apb_pstrb  (apb_pstrb),
+      .apb_pready (apb_pready),
+      .apb_prdata (apb_prdata),
       .irq        (irq)
   );
 

@@ -98,7 +98,9 @@ async def test_partial_write_rate(dut):
         assert_latency(env, items[:1], READ_LATENCY, "first partial write")
 
     if config.banks > 1:
-        items = await stream(env, [partial(addr) for addr in alternating(config, 120, rng.randrange(1024))])
+        first = rng.randrange(config.bank_words - 60)
+        pairs = [config.address(index % 2, first + index // 2) for index in range(120)]
+        items = await stream(env, [partial(addr) for addr in pairs])
         edges = [item.taken for item in items][12:108]
         spans = {later - earlier for earlier, later in zip(edges, edges[2:])}
         assert spans == {3}, f"alternating partial writes: two take {sorted(spans)} cycles, expected two every three"
@@ -293,4 +295,46 @@ async def test_starvation(dut):
                 f"scrub read of bank 0 issued after {delay_high} cycles under full-rate partial writes"
             starved += 1
     assert starved, "no scrub read of bank 0 met the partial writes"
+    await env.finish()
+
+
+@cocotb.test()
+async def test_starving_costs_one_cycle(dut):
+    """A write-back and then a scrub read that starve behind full-rate reads of their bank each
+    cost the host one cycle."""
+    env = EdacEnv(dut, seed=207, watchdog=40_000)
+    await env.start()
+    rng = env.rng
+    config = env.config
+    length = 2 * config.scrub_starve + 60
+
+    # WRITE-BACK
+    await env.write(CTRL, CTRL_WB_EN)
+    target = config.address(0, 1500 % config.bank_words)
+    env.memory.flip_bits(target, rng.randrange(39))
+    others = [addr for addr in bank_words(config, 0, length + 1, 200) if addr != target][:length]
+    items = await stream(env, [Request(False, target)] + [Request(False, addr) for addr in others])
+    span = items[-1].taken - items[0].taken + 1
+    env.log.info("%d reads with a starving write-back took %d cycles", len(items), span)
+    assert items[0].expect.corrected == 1
+    assert span == len(items) + 1, f"{len(items)} reads took {span} cycles, expected one lost to the write-back"
+    await env.settle()
+
+    # SCRUB READ
+    period = config.scrub_starve + 40
+    await env.write(CTRL, 0)
+    await env.write(SCRUB_PERIOD, period)
+    position = await env.read(SCRUB_POSITION)
+    bank = config.bank(position)
+    addresses = bank_words(config, bank, period + config.scrub_starve + 30, 300)
+    start = env.edge + 2
+    items = [env.send(Request(False, addr), at=start) for addr in addresses]
+    env.write_at(start + 4, CTRL, CTRL_SCRUB_EN)
+    await env.drain(quiet=2)
+    await env.write(CTRL, 0)
+    span = items[-1].taken - items[0].taken + 1
+    env.log.info("%d reads of bank %d with a starving scrub read took %d cycles", len(items), bank, span)
+    assert span == len(items) + 1, f"{len(items)} reads took {span} cycles, expected one lost to the scrub read"
+    moved = await env.read(SCRUB_POSITION)
+    assert moved != position, "the scrub read never issued"
     await env.finish()

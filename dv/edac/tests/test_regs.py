@@ -5,7 +5,7 @@ from edac_env import EdacEnv
 from edac_model import (
     BUILD, COUNT_MAX, COUNTERS, CORRECTED_HOST, CTRL, CTRL_WB_EN, ERROR_LOG, ID, INJECT_ARM, INJECT_CHECK,
     INJECT_DATA, IRQ_CORRECTED, IRQ_ENABLE, IRQ_MASK, IRQ_STATUS, LOG_VALID, REGISTERS, RO, SCRUB_PERIOD,
-    SCRUB_POSITION, STATUS, UNCORRECTABLE, Request,
+    SCRUB_POSITION, STATUS, UNCORRECTABLE, WB_CANCELLED, WB_SKIPPED, WB_WRITTEN, Request,
 )
 
 MAPPED = sorted(REGISTERS)
@@ -144,3 +144,78 @@ async def test_apb_races_host_traffic(dut):
             await env.write(CTRL, rng.choice([0x1, 0x3, 0x2, 0x0]), strb=0x1)
     await env.finish()
     await env.check_registers(MAPPED)
+
+
+@cocotb.test()
+async def test_injection_and_partial_errors(dut):
+    """Injection on a full and on a partial write, partial writes over single and double errors,
+    and a write-back cancelled by a write to its word, each against the model and the stored word."""
+    env = EdacEnv(dut, seed=305, watchdog=20_000)
+    await env.start()
+    rng = env.rng
+    config = env.config
+    words = [config.address(index % config.banks, 100 + index) for index in range(8)]
+
+    # INJECTION
+    for addr, data_mask, check_mask, strb in ((words[0], 1 << 9, 0, 0xF), (words[1], 0b11 << 20, 0, 0xF),
+                                               (words[2], 0, 1 << 3, 0x5), (words[3], 1 << 30, 1 << 6, 0x2)):
+        await env.write(INJECT_DATA, data_mask)
+        await env.write(INJECT_CHECK, check_mask)
+        await env.write(INJECT_ARM, 1)
+        env.send(Request(True, addr, rng.getrandbits(32), strb))
+        await env.drain()
+        await env.check_registers([INJECT_ARM])
+        env.send(Request(False, addr))
+        await env.drain()
+
+    # PARTIAL WRITES OVER STORED ERRORS
+    await env.write(CTRL, 0)
+    env.memory.flip_bits(words[4], rng.randrange(39))
+    env.memory.flip_bits(words[5], 4, 33)
+    env.send(Request(True, words[4], rng.getrandbits(32), 0x9))
+    env.send(Request(True, words[5], rng.getrandbits(32), 0x3))
+    env.send(Request(False, words[5]))
+    await env.drain()
+
+    # WRITE-BACK CANCELLED
+    await env.write(CTRL, CTRL_WB_EN)
+    env.memory.flip_bits(words[6], rng.randrange(39))
+    start = env.edge + 3
+    read = env.send(Request(False, words[6]), at=start)
+    env.send(Request(True, words[6], rng.getrandbits(32)), at=start + 1)
+    await env.drain()
+    assert read.expect.corrected == 1
+    cancelled = await env.read(WB_CANCELLED)
+    assert cancelled == 1, f"WB_CANCELLED reads {cancelled} after a write issued in the decode cycle of the read"
+    await env.finish()
+
+
+async def saturate(env, addresses, rounds, flips):
+    """Read `addresses` back to back for `rounds` rounds, flipping `flips` bits in each word that
+    the model holds clean before every round."""
+    for _ in range(rounds):
+        await env.settle()
+        for addr in addresses:
+            if not env.model.word(addr).flips:
+                env.memory.flip_bits(addr, *env.rng.sample(range(39), flips))
+        for addr in addresses:
+            env.send(Request(False, addr))
+        await env.drain()
+
+
+@cocotb.test()
+async def test_error_counters_saturate(dut):
+    """UNCORRECTABLE and WB_SKIPPED saturate at 0xFFFF under back-to-back reads of double-bit and
+    single-bit errors."""
+    env = EdacEnv(dut, seed=306, watchdog=400_000)
+    await env.start()
+    config = env.config
+    await env.write(CTRL, 0)
+    await saturate(env, [config.address(0, 9)] * 4096, 17, 2)
+    await env.check_registers([UNCORRECTABLE])
+
+    await env.write(CTRL, CTRL_WB_EN)
+    bank = [config.address(0, index) for index in range(config.bank_words)]
+    await saturate(env, bank, -(-(COUNT_MAX + 2) // (config.bank_words - 40)), 1)
+    await env.check_registers([WB_SKIPPED, WB_WRITTEN])
+    await env.finish()

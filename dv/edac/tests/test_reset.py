@@ -3,8 +3,8 @@ import cocotb
 from edac_agents import random_request
 from edac_env import EdacEnv
 from edac_model import (
-    CTRL, CTRL_SCRUB_EN, CTRL_WB_EN, ID, INJECT_ARM, INJECT_CHECK, INJECT_DATA, IRQ_ENABLE, REGISTERS,
-    SCRUB_PERIOD, SCRUB_POSITION, STATUS, Request,
+    CTRL, CTRL_INIT_START, CTRL_SCRUB_EN, CTRL_WB_EN, ID, INJECT_ARM, INJECT_CHECK, INJECT_DATA, IRQ_ENABLE, REGISTERS,
+    REQ_ENTRIES, RSP_ENTRIES, SCRUB_PERIOD, SCRUB_POSITION, STATUS, STATUS_WB_SHIFT, WB_CANCELLED, Request,
 )
 
 MAPPED = sorted(REGISTERS)
@@ -127,4 +127,89 @@ async def test_random_initial_state(dut):
         env.send(random_request(env.rng, env.config), at=env.edge + 2)
         await env.reset(cycles=env.rng.randint(1, 4))
         await works_normally(env, count=100)
+    await env.finish()
+
+
+async def hold_responses(env, count):
+    """Stop taking responses and offer `count` reads, until six are taken. Returns their items."""
+    env.sink.ready_fn = lambda edge: False
+    items = [env.send(Request(False, env.rng.randrange(env.config.words))) for _ in range(count)]
+    await env.until(lambda: len(env.model.queue) >= REQ_ENTRIES + RSP_ENTRIES, limit=50)
+    await env.cycles(4)
+    return items
+
+
+@cocotb.test()
+async def test_reset_cases(dut):
+    """A reset while idle, during the init sweep after reset and during the drain of a software
+    start each give the reset values and a clean sweep."""
+    env = EdacEnv(dut, seed=404, watchdog=60_000)
+    await env.start()
+    rng = env.rng
+    config = env.config
+
+    # IDLE
+    await dirty(env)
+    await env.drain()
+    await env.reset(cycles=rng.randint(1, 4))
+    await works_normally(env, count=60)
+
+    # INIT SWEEP
+    r = await env.reset(cycles=2, wait_init=False)
+    await env.until_edge(r + config.bank_words // 2)
+    await env.reset(cycles=rng.randint(1, 4))
+    await works_normally(env, count=60)
+
+    # DRAIN OF A SOFTWARE START
+    await env.drain()
+    await hold_responses(env, 8)
+    await env.write(CTRL, CTRL_INIT_START | CTRL_WB_EN | CTRL_SCRUB_EN)
+    await env.cycles(6)
+    assert len(env.model.queue) > RSP_ENTRIES, "the drain ended before the reset"
+    env.sink.ready_fn = None
+    await env.reset(cycles=rng.randint(1, 4))
+    await works_normally(env, count=60)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_init_start_mid_traffic(dut):
+    """A software start while a write-back waits behind full-rate reads, and one while the host
+    holds its responses: requests taken before it are served from the old memory, the waiting
+    write-back is written or cancelled, and every word reads 0 after the sweep."""
+    env = EdacEnv(dut, seed=405, watchdog=60_000)
+    await env.start()
+    rng = env.rng
+    config = env.config
+    await env.write(CTRL, CTRL_WB_EN)
+    for _ in range(40):
+        env.send(Request(True, rng.randrange(config.words), rng.getrandbits(32)))
+    await env.drain()
+
+    # WRITE-BACK WAITING
+    target = config.address(0, 77)
+    env.memory.flip_bits(target, rng.randrange(39))
+    start = env.edge + 2
+    env.send(Request(False, target), at=start)
+    for index in range(120):
+        env.send(Request(False, config.address(0, 300 + index)), at=start)
+    await env.until_edge(start + 20)
+    status = await env.read(STATUS)
+    await env.write(CTRL, CTRL_INIT_START | CTRL_WB_EN)
+    env.log.info("STATUS %#x before the start at edge %d", status, env.init_started)
+    assert status >> STATUS_WB_SHIFT & 1, "no write-back waiting before the start"
+    await env.wait_init()
+    cancelled = await env.read(WB_CANCELLED)
+    assert cancelled == 1, f"WB_CANCELLED reads {cancelled} after a start with one write-back waiting"
+    await works_normally(env, count=100)
+    await env.check_counters()
+
+    # RESPONSES HELD
+    await hold_responses(env, 10)
+    await env.write(CTRL, CTRL_INIT_START | CTRL_WB_EN)
+    await env.cycles(30)
+    assert env.model.init_busy
+    env.sink.ready_fn = None
+    await env.wait_init()
+    await works_normally(env, count=100)
     await env.finish()
