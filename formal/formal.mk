@@ -1,11 +1,11 @@
 # SETTINGS
-FORMAL_BUILD ?= build/formal
+FORMAL_BUILD ?= $(BUILD)/formal
 FORMAL_JOBS ?= 1
 FORMAL_LIMIT ?= 290
 SBY ?= sby
 
 FORMAL_ROOT := $(abspath .)
-FORMAL_ALLOC_TASKS := own intake order progress aging count gap budget deadline bound count4 gap4 budget4 deadline4 bound4 reach
+FORMAL_ALLOC_TASKS := own intake list select order progress aging count gap budget deadline bound count4 gap4 budget4 deadline4 bound4 reach
 FORMAL_ALLOC_SOURCES := formal/allocator/wwk_alloc.sby formal/allocator/wwk_alloc_formal.sv \
 	rtl/wwk_pkg.sv rtl/wwk_tmr_reg.sv rtl/wwk_parity_reg.sv rtl/wwk_find_first.sv $(wildcard rtl/wwk_alloc_*.sv) rtl/wwk_allocator.sv
 

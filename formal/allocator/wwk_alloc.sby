@@ -1,6 +1,8 @@
 [tasks]
 own
 intake
+list
+select
 order
 progress
 aging
@@ -19,6 +21,9 @@ reach
 [options]
 own: mode prove
 intake: mode prove
+list: mode prove
+select: mode prove
+select: depth 3
 order: mode prove
 progress: mode prove
 aging: mode prove
@@ -40,6 +45,8 @@ reach: depth 30
 [engines]
 own: abc pdr
 intake: abc pdr
+list: abc pdr
+select: smtbmc yices
 order: abc pdr
 progress: abc pdr
 aging: abc pdr
@@ -58,8 +65,10 @@ reach: smtbmc boolector
 [script]
 own: read_slang -D FORMAL -D SYNTHESIS --top wwk_alloc_formal wwk_pkg.sv wwk_tmr_reg.sv wwk_parity_reg.sv wwk_find_first.sv wwk_alloc_grant.sv wwk_alloc_list.sv wwk_alloc_rotate.sv wwk_allocator.sv wwk_alloc_formal.sv
 intake: read_slang -D FORMAL -D SYNTHESIS -D ALLOC_OWNERSHIP=assume -D ALLOC_INTAKE=assert --top wwk_alloc_formal wwk_pkg.sv wwk_tmr_reg.sv wwk_parity_reg.sv wwk_find_first.sv wwk_alloc_grant.sv wwk_alloc_list.sv wwk_alloc_rotate.sv wwk_allocator.sv wwk_alloc_formal.sv
-order: read_slang -D FORMAL -D SYNTHESIS -D ALLOC_OWNERSHIP=assume -D ALLOC_INTAKE=assume -D ALLOC_ORDER=assert --top wwk_alloc_formal wwk_pkg.sv wwk_tmr_reg.sv wwk_parity_reg.sv wwk_find_first.sv wwk_alloc_grant.sv wwk_alloc_list.sv wwk_alloc_rotate.sv wwk_allocator.sv wwk_alloc_formal.sv
-progress: read_slang -D FORMAL -D SYNTHESIS -D ALLOC_OWNERSHIP=assume -D ALLOC_INTAKE=assume -D ALLOC_PROGRESS=assert --top wwk_alloc_formal wwk_pkg.sv wwk_tmr_reg.sv wwk_parity_reg.sv wwk_find_first.sv wwk_alloc_grant.sv wwk_alloc_list.sv wwk_alloc_rotate.sv wwk_allocator.sv wwk_alloc_formal.sv
+list: read_slang -D FORMAL -D SYNTHESIS -D ALLOC_OWNERSHIP=assume -D ALLOC_INTAKE=assume -D ALLOC_LIST=assert --top wwk_alloc_formal wwk_pkg.sv wwk_tmr_reg.sv wwk_parity_reg.sv wwk_find_first.sv wwk_alloc_grant.sv wwk_alloc_list.sv wwk_alloc_rotate.sv wwk_allocator.sv wwk_alloc_formal.sv
+select: read_slang -D FORMAL -D SYNTHESIS -D ALLOC_OWNERSHIP=assume -D ALLOC_INTAKE=assume -D ALLOC_LIST=assume -D ALLOC_SELECT=assert --top wwk_alloc_formal wwk_pkg.sv wwk_tmr_reg.sv wwk_parity_reg.sv wwk_find_first.sv wwk_alloc_grant.sv wwk_alloc_list.sv wwk_alloc_rotate.sv wwk_allocator.sv wwk_alloc_formal.sv
+order: read_slang -D FORMAL -D SYNTHESIS -D ALLOC_OWNERSHIP=assume -D ALLOC_INTAKE=assume -D ALLOC_LIST=assume -D ALLOC_SELECT=assume -D ALLOC_ORDER=assert --top wwk_alloc_formal wwk_pkg.sv wwk_tmr_reg.sv wwk_parity_reg.sv wwk_find_first.sv wwk_alloc_grant.sv wwk_alloc_list.sv wwk_alloc_rotate.sv wwk_allocator.sv wwk_alloc_formal.sv
+progress: read_slang -D FORMAL -D SYNTHESIS -D ALLOC_OWNERSHIP=assume -D ALLOC_INTAKE=assume -D ALLOC_LIST=assume -D ALLOC_SELECT=assume -D ALLOC_PROGRESS=assert --top wwk_alloc_formal wwk_pkg.sv wwk_tmr_reg.sv wwk_parity_reg.sv wwk_find_first.sv wwk_alloc_grant.sv wwk_alloc_list.sv wwk_alloc_rotate.sv wwk_allocator.sv wwk_alloc_formal.sv
 aging: read_slang -D FORMAL -D SYNTHESIS -D ALLOC_OWNERSHIP=assume -D ALLOC_ORDER=assume -D ALLOC_INTAKE=assume -D ALLOC_AGING=assert --top wwk_alloc_formal wwk_pkg.sv wwk_tmr_reg.sv wwk_parity_reg.sv wwk_find_first.sv wwk_alloc_grant.sv wwk_alloc_list.sv wwk_alloc_rotate.sv wwk_allocator.sv wwk_alloc_formal.sv
 count: read_slang -D FORMAL -D SYNTHESIS -D ALLOC_ABSTRACT -D ALLOC_FAIR -D ALLOC_OWNERSHIP=assume -D ALLOC_COUNT=assert -G HoldLimit=2 --top wwk_alloc_formal wwk_pkg.sv wwk_alloc_formal.sv
 gap: read_slang -D FORMAL -D SYNTHESIS -D ALLOC_ABSTRACT -D ALLOC_FAIR -D ALLOC_OWNERSHIP=assume -D ALLOC_PROGRESS=assume -D ALLOC_COUNT=assume -D ALLOC_GAP=assert -G HoldLimit=2 --top wwk_alloc_formal wwk_pkg.sv wwk_alloc_formal.sv

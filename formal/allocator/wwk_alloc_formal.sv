@@ -155,13 +155,20 @@ module wwk_alloc_formal #(
 
   // DESIGN STATE
   // The only internal signals read here: the slots with their masks, wait list membership, the
-  // current priority of each slot with promotion included, and the aging count. The intake,
-  // order and aging lemmas need them, and nothing else does.
+  // current priority of each slot with promotion included, the aging count, the wait list
+  // entries, the select registers and the link sample. The intake, list, selection, order and
+  // aging lemmas need them, and nothing else does.
   logic [N-1:0] slot_valid;
   logic [N-1:0][N-1:0] slot_mask;
   logic [N-1:0] listed;
   logic [N-1:0] high_now;
   logic [3:0] aging_count;
+  logic [N-1:0] entry_valid;  // oldest entry at position 0
+  logic [N-1:0][W-1:0] entry_input;
+  logic select_valid;
+  logic [W-1:0] select_input;
+  logic [N-1:0] select_candidates;
+  logic [N-1:0] link_sampled;
 
 `ifdef ALLOC_ABSTRACT
   assign slot_valid = '0;
@@ -169,13 +176,34 @@ module wwk_alloc_formal #(
   assign listed = '0;
   assign high_now = '0;
   assign aging_count = '0;
+  assign entry_valid = '0;
+  assign entry_input = '0;
+  assign select_valid = 1'b0;
+  assign select_input = '0;
+  assign select_candidates = '0;
+  assign link_sampled = '0;
 `else
   assign slot_valid = u_allocator.slot_valid_q;
   assign slot_mask = u_allocator.slot_mask_q;
   assign listed = u_allocator.slot_listed;
   assign high_now = u_allocator.slot_high_q & slot_valid;
   assign aging_count = 4'(u_allocator.aging_count_q);
+  assign entry_valid = u_allocator.entry_valid;
+  assign entry_input = u_allocator.entry_input;
+  assign select_valid = u_allocator.select_valid;
+  assign select_input = u_allocator.select_input;
+  assign select_candidates = u_allocator.select_candidates;
+  assign link_sampled = u_allocator.link_up_q;
 `endif
+
+  logic [N-1:0] in_list;  // inputs with an entry in the wait list
+
+  always_comb begin
+    in_list = '0;
+    for (int p = 0; p < N; p++) begin
+      if (entry_valid[p]) in_list[entry_input[p]] = 1'b1;
+    end
+  end
 
   // INTERFACE SHADOW
   // The shadow follows only what crosses the ports: loads, withdrawals, responses, closes and
@@ -385,6 +413,7 @@ module wwk_alloc_formal #(
   logic [Tracked-1:0][N-1:0] open_q;  // live and free ports, one cycle back
   logic [Tracked-1:0] settled_q;
   logic [Tracked-1:0] eligible_q;  // a live port was free at the selection two cycles back
+  logic [Tracked-1:0] eligible_d;  // a live port was free at the selection one cycle back
   logic [Tracked-1:0][N-1:0] older_q;
   logic [Tracked-1:0][N-1:0] others;  // grants to other inputs
   logic [Tracked-1:0] passed;
@@ -398,6 +427,7 @@ module wwk_alloc_formal #(
       passed[k] = eligible_q[k] && waiting[k] && others[k] != '0;
       passed_by_younger[k] = passed[k] && (others[k] & older_q[k]) == '0;
       younger_allowed[k] = (others[k] & prio_q) != '0 && !prio_q[tracked[k]];
+      eligible_d[k] = settled_q[k] && (open_q[k] & ~granted_port) != '0 && running[k];
     end
   end
 
@@ -413,7 +443,7 @@ module wwk_alloc_formal #(
       for (int k = 0; k < Tracked; k++) begin
         open_q[k] <= live_now[k] & ~busy_now;
         settled_q[k] <= running[k] && wait_q[k] >= WaitW'(Settle);
-        eligible_q[k] <= settled_q[k] && (open_q[k] & ~granted_port) != '0 && running[k];
+        eligible_q[k] <= eligible_d[k];
         if (!running[k]) older_q[k] <= '0;
         else if (wait_q[k] < WaitW'(Settle - 1))
           older_q[k] <= (older_q[k] | slot_q | load_i) & ~(N'(1) << tracked[k]);
@@ -615,6 +645,65 @@ module wwk_alloc_formal #(
       if (rst_ni) begin
         mask_kept : `ALLOC_INTAKE (!slot_valid[i] || slot_mask[i] == mask_q[i]);
       end
+    end
+  end
+`endif
+
+`ifdef ALLOC_LIST
+  // WAIT LIST
+  // The list against the slots and the shadow. A request loaded low turns high only by a
+  // promotion, which takes every listed request, so every entry ahead of a promoted one is high.
+  // Every entry ahead of the tracked request joined the list while the tracked request was still
+  // collecting its older set.
+  always_comb begin
+    if (rst_ni) begin
+      selected_listed : `ALLOC_LIST (!select_valid || listed[select_input]);
+      link_as_shadow : `ALLOC_LIST (link_sampled == up_q);
+      live_up : `ALLOC_LIST ((live_q[0] & ~up_q) == '0);
+      live_in_mask : `ALLOC_LIST ((live_q[0] & ~mask_q[watch_q]) == '0);
+      closing_held : `ALLOC_LIST ((closing_q & ~busy_q) == '0);
+      withdrawn_gone : `ALLOC_LIST ((withdraw_q & slot_q) == '0);
+    end
+  end
+
+  for (genvar a = 0; a < N; a++) begin : gen_list_check
+    always_comb begin
+      if (rst_ni) begin
+        listed_in_list : `ALLOC_LIST (!listed[a] || in_list[a]);
+        entry_left : `ALLOC_LIST (!entry_valid[a] || listed[entry_input[a]] || !slot_valid[entry_input[a]]);
+        slot_as_shadow : `ALLOC_LIST (slot_valid[a] == (slot_q[a] && !answered[a]));
+        high_kept : `ALLOC_LIST (!(slot_valid[a] && prio_q[a]) || high_now[a]);
+        low_until_listed : `ALLOC_LIST (!slot_valid[a] || listed[a] || high_now[a] == prio_q[a]);
+      end
+    end
+
+    for (genvar b = a + 1; b < N; b++) begin : gen_pair_check
+      always_comb begin
+        if (rst_ni) begin
+          list_packed : `ALLOC_LIST (!entry_valid[b] || entry_valid[a]);
+          list_unique : `ALLOC_LIST (!(entry_valid[a] && entry_valid[b] && entry_input[a] == entry_input[b]));
+          promoted_behind : `ALLOC_LIST (!(entry_valid[a] && entry_valid[b] && listed[entry_input[a]]
+              && listed[entry_input[b]] && high_now[entry_input[b]] && !prio_q[entry_input[b]])
+              || high_now[entry_input[a]]);
+          ahead_is_older : `ALLOC_LIST (!(running[0] && entry_valid[a] && entry_valid[b]
+              && entry_input[b] == watch_q && listed[watch_q] && listed[entry_input[a]])
+              || older_q[0][entry_input[a]]);
+        end
+      end
+    end
+  end
+`endif
+
+`ifdef ALLOC_SELECT
+  // SELECTION
+  // The select registers hold the selection of the cycle before, which the order and progress
+  // properties see one cycle later as a grant.
+  always_comb begin
+    if (rst_ni) begin
+      select_order : `ALLOC_SELECT (!(eligible_d[0] && select_valid && select_input != watch_q
+          && !older_q[0][select_input]) || (prio_q[select_input] && !prio_q[watch_q] && !high_d1_q[0]));
+      select_made : `ALLOC_SELECT (!eligible_d[0] || fall_d1_q != '0
+          || (select_valid && (select_candidates & up_q) != '0));
     end
   end
 `endif
@@ -899,6 +988,87 @@ module wwk_alloc_formal #(
       $error("slot mask differs from the mask loaded");
     end
 
+    listed_in_list_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) listed[i] |-> in_list[i])
+    else begin
+      sva_errors++;
+      $error("listed request without a wait list entry");
+    end
+
+    entry_left_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        entry_valid[i] |-> listed[entry_input[i]] || !slot_valid[entry_input[i]])
+    else begin
+      sva_errors++;
+      $error("wait list entry of a loaded slot that is not listed");
+    end
+
+    slot_as_shadow_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) slot_valid[i] == (slot_q[i] && !answered[i]))
+    else begin
+      sva_errors++;
+      $error("slot valid bit differs from the requests seen at the ports");
+    end
+
+    high_kept_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) slot_valid[i] && prio_q[i] |-> high_now[i])
+    else begin
+      sva_errors++;
+      $error("request loaded high is low inside the allocator");
+    end
+
+    low_until_listed_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        slot_valid[i] && !listed[i] |-> high_now[i] == prio_q[i])
+    else begin
+      sva_errors++;
+      $error("priority changed before the request was listed");
+    end
+
+    live_up_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (live_q[i] & ~up_q) == '0)
+    else begin
+      sva_errors++;
+      $error("live port whose link was down in the cycle before");
+    end
+
+    live_in_mask_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (live_q[i] & ~mask_q[i]) == '0)
+    else begin
+      sva_errors++;
+      $error("live port outside the mask of the request");
+    end
+
+    select_order_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        eligible_d[i] && select_valid && select_input != W'(i) && !older_q[i][select_input]
+        |-> prio_q[select_input] && !prio_q[i] && !high_d1_q[i])
+    else begin
+      sva_errors++;
+      $error("younger request selected over a waiting request of equal or higher priority");
+    end
+
+    select_made_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        eligible_d[i] && fall_d1_q == '0 |-> select_valid && (select_candidates & up_q) != '0)
+    else begin
+      sva_errors++;
+      $error("no selection with a candidate up while a port was free");
+    end
+
+    for (genvar a = 0; a < N; a++) begin : gen_ahead_sva
+      for (genvar b = a + 1; b < N; b++) begin : gen_behind_sva
+        ahead_is_older_a :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            running[i] && entry_valid[a] && entry_valid[b] && entry_input[b] == W'(i) && listed[i]
+            && listed[entry_input[a]] |-> older_q[i][entry_input[a]])
+        else begin
+          sva_errors++;
+          $error("younger request listed ahead of a waiting request");
+        end
+      end
+    end
+
     no_idle_selection_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         eligible_q[i] |-> grant_o != '0 || (fall_d1_q | fall_d2_q) != '0)
@@ -987,6 +1157,62 @@ module wwk_alloc_formal #(
       sva_errors++;
       $error("release or close of an output that is not held");
     end
+  end
+
+  for (genvar a = 0; a < N; a++) begin : gen_list_sva
+    for (genvar b = a + 1; b < N; b++) begin : gen_pair_sva
+      list_packed_a :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) entry_valid[b] |-> entry_valid[a])
+      else begin
+        sva_errors++;
+        $error("wait list entry behind a gap");
+      end
+
+      list_unique_a :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          entry_valid[a] && entry_valid[b] |-> entry_input[a] != entry_input[b])
+      else begin
+        sva_errors++;
+        $error("input at two wait list positions");
+      end
+
+      promoted_behind_a :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          entry_valid[a] && entry_valid[b] && listed[entry_input[a]] && listed[entry_input[b]]
+          && high_now[entry_input[b]] && !prio_q[entry_input[b]] |-> high_now[entry_input[a]])
+      else begin
+        sva_errors++;
+        $error("low request listed ahead of a promoted one");
+      end
+    end
+  end
+
+  selected_listed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) select_valid |-> listed[select_input])
+  else begin
+    sva_errors++;
+    $error("selected input is not listed");
+  end
+
+  link_as_shadow_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) link_sampled == up_q)
+  else begin
+    sva_errors++;
+    $error("link sample differs from the link state of the cycle before");
+  end
+
+  closing_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (closing_q & ~busy_q) == '0)
+  else begin
+    sva_errors++;
+    $error("closing output that is not held");
+  end
+
+  withdrawn_gone_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (withdraw_q & slot_q) == '0)
+  else begin
+    sva_errors++;
+    $error("request still held in the cycle after its withdrawal");
   end
 
   one_grant_a :
