@@ -121,7 +121,7 @@ coverage: test-verilator test-dn-verilator
 	$(PYTHON) dv/coverage.py $(DV_VLT_DIR)/coverage.dat --waivers dv/coverage_waivers.txt
 
 # FORMAL
-formal: formal-allocator formal-dn-filter
+formal: formal-allocator formal-dn-filter formal-edac
 
 clean:
 	rm -rf $(BUILD)

@@ -91,3 +91,6 @@ formal-dn-filter-bugs:
 		echo "twin filter bug $$bug: $${result%% *}, $$names"; \
 		[ "$${result%% *}" = FAIL ] || failed=1; \
 	done; exit $$failed
+
+# EDAC CONTROLLER
+include formal/edac/edac_formal.mk

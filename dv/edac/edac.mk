@@ -51,6 +51,7 @@ EDAC_VLT_OPTS_test_reset ?= +verilator+rand+reset+2
 # their own folders, so the list is rewritten with absolute paths.
 # The cover points sit in the harness.
 EDAC_TB_FILES := $(EDAC_DIR)/tb/wwk_edac_cover.sv $(EDAC_DIR)/tb/wwk_edac_tb.sv
+EDAC_TB_FILES += formal/edac/wwk_edac_check.sv formal/edac/wwk_edac_bind.sv
 
 $(EDAC_SOURCES): $(EDAC_FILE_LIST) $(EDAC_RTL) $(EDAC_TB_FILES)
 	@mkdir -p $(@D)
