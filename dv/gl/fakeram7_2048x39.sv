@@ -12,11 +12,23 @@ module fakeram7_2048x39 (
 
   // Read data changes at every enabled edge, also on a write (old word), as the RAM wrapper's
   // model of the macro does.
+  //
+  // An unknown enable or address must not pass for an idle cycle, so it turns the read data to x,
+  // and where a write cannot be ruled out it turns the word, or with an unknown address every
+  // word, to x. The stored words then show any x that reaches the controls.
   always_ff @(posedge clk) begin
-    if (ce_in) begin
-      rd_out <= memory[addr_in];
-      if (we_in) begin
-        memory[addr_in] <= wd_in;
+    if (ce_in !== 1'b0) begin
+      rd_out <= $isunknown({ce_in, addr_in}) ? 'x : memory[addr_in];
+      if (we_in !== 1'b0) begin
+        if ($isunknown(addr_in)) begin
+          for (int word = 0; word < 2048; word++) begin
+            memory[word] <= 'x;
+          end
+        end else if ($isunknown({ce_in, we_in})) begin
+          memory[addr_in] <= 'x;
+        end else begin
+          memory[addr_in] <= wd_in;
+        end
       end
     end
   end

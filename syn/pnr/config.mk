@@ -11,11 +11,12 @@ export PLATFORM = asap7
 export SDC_FILE = $(PNR_SDC)
 
 # RAM MACROS
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+# Every block reads both sizes, and the flow places those that its netlist instantiates.
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
 export MACRO_PLACE_HALO = 2 2
 
-# The macro has no GDS in the platform, so its cell stays empty in the merged layout.
+# The macros have no GDS in the platform, so their cells stay empty in the merged layout.
 export GDS_ALLOW_EMPTY = fake.*
 
 # CORNERS
@@ -27,6 +28,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY = 0.60
+
+# The 2048x39 macro is 166.6 um tall, more than the side of the EDAC controller's square core at
+# 45 % (about 130 um), so that core is made twice as tall as it is wide.
+ifeq ($(DESIGN_NAME),wwk_edac)
+export CORE_ASPECT_RATIO = 2
+endif
 
 # REPAIR
 export TNS_END_PERCENT = 100
