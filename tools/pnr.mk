@@ -1,7 +1,8 @@
 # SETTINGS
 PNR_DIR ?= build-pnr
 PNR_DN_DIR ?= build-pnr-dn
-PNR_BLOCKS ?= router dn
+PNR_EDAC_DIR ?= build-pnr-edac
+PNR_BLOCKS ?= router dn edac
 PNR_CORES ?= 4
 PNR_CONFIG := syn/pnr/config.mk
 PNR_HOOKS := syn/pnr/final_reports.tcl
@@ -11,21 +12,28 @@ EQUIV_BUDGET ?= 3600
 
 # BLOCKS
 # Each block has its own folder, and its targets end in its suffix (pnr-layout-dn).
-PNR_ALL := router dn
+PNR_ALL := router dn edac
 PNR_DIR_router = $(PNR_DIR)
 PNR_DIR_dn = $(PNR_DN_DIR)
+PNR_DIR_edac = $(PNR_EDAC_DIR)
 PNR_SUFFIX_router :=
 PNR_SUFFIX_dn := -dn
+PNR_SUFFIX_edac := -edac
 PNR_TOP_router := $(TOP)
 PNR_TOP_dn := $(DUAL_NET_TOP)
+PNR_TOP_edac := $(EDAC_RTL_TOP)
 PNR_LIST_router := $(RTL_F)
 PNR_LIST_dn := $(DUAL_NET_F)
+PNR_LIST_edac := $(EDAC_F)
 PNR_FILES_router := $(RTL_FILES)
 PNR_FILES_dn := $(DUAL_NET_FILES)
+PNR_FILES_edac := $(EDAC_FILES)
 PNR_SDC_router := $(SYNTH_SDC)
 PNR_SDC_dn := $(SYNTH_DN_SDC)
+PNR_SDC_edac := $(SYNTH_EDAC_SDC)
 PNR_MACROS_router := 1
 PNR_MACROS_dn := 2
+PNR_MACROS_edac := 2
 
 # Block of a path inside a block's folder, and that block's files
 pnr_block = $(strip $(foreach block,$(PNR_ALL),$(if $(filter $(PNR_DIR_$(block))/%,$(1)),$(block))))
@@ -47,19 +55,13 @@ PNR_ROUTED_ALL := $(foreach block,$(PNR_ALL),$(call pnr_routed,$(block)))
 PNR_LAYOUT_REPORTS := $(foreach block,$(PNR_ALL),$(PNR_DIR_$(block))/layout.txt)
 PNR_VERDICTS := $(foreach block,$(PNR_ALL),$(PNR_DIR_$(block))/equiv/verdict.txt)
 
-# The router's names, which its gate-level tests read
-PNR_RTL_DIR := $(PNR_DIR)/rtl
-PNR_NETLIST := $(PNR_DIR)/syn/netlist.v
-PNR_GL_DIR := $(PNR_DIR)/gl
-
 # Gate-level runs: the kit's RVT cell models, empty models of the physical cells, and a
-# behavioral model of the RAM macro
+# behavioral model of each RAM macro
 GL_CELL_DIR := $(ASAP7_PLATFORM)/verilog/stdcell
 GL_CELL_MODELS = $(sort $(wildcard $(GL_CELL_DIR)/*_RVT_*.v)) $(GL_CELL_DIR)/empty.v
-GL_TESTS := test_path test_gl_reset
 GL_SIM_OPTS = --timescale-override 1ns/1ps -nospecify --threads $(PNR_CORES)
 
-.PHONY: pnr pnr-force pnr-gl $(foreach block,$(PNR_ALL),pnr-layout$(PNR_SUFFIX_$(block)) pnr-equiv$(PNR_SUFFIX_$(block)))
+.PHONY: pnr pnr-force $(foreach block,$(PNR_ALL),$(addsuffix $(PNR_SUFFIX_$(block)),pnr-layout pnr-equiv pnr-gl))
 
 $(foreach block,$(PNR_ALL),$(eval pnr-layout$(PNR_SUFFIX_$(block)): $(PNR_DIR_$(block))/layout.txt))
 $(foreach block,$(PNR_ALL),$(eval pnr-equiv$(PNR_SUFFIX_$(block)): $(PNR_DIR_$(block))/equiv/verdict.txt))
@@ -155,51 +157,72 @@ $(PNR_VERDICTS): %/equiv/verdict.txt: $$(call pnr_routed,$$(call pnr_block,$$@))
 	  echo "routed netlist against the RTL: exit $$status, $${verdict:-no verdict}" > verdict.txt; \
 	  cat verdict.txt; test $$status -eq 0
 
-# GATE-LEVEL TESTS OF THE ROUTER
-# The synthesized netlist of the default build runs from unknown flops: no two-state start.
-$(PNR_GL_DIR)/sources.f: $(PNR_NETLIST) dv/gl/fakeram7_256x32.sv dv/tb/wwk_tb.sv
-	@mkdir -p $(@D)
-	@printf '%s\n' $(abspath $(GL_CELL_MODELS) $(PNR_NETLIST) dv/gl/fakeram7_256x32.sv $(PNR_RTL_DIR)/wwk_pkg.sv \
-	  dv/tb/wwk_tb.sv) > $@
+# GATE-LEVEL TESTS
+# Each block's synthesized netlist of the default build runs in the testbench of its suite,
+# from unknown flops: no two-state start. The table gives the test modules, the RAM model, the
+# packages taken from the snapshot, the testbench files and the suite's cocotb environment.
+# The EDAC harness is taken without the checker that the RTL runs bind into the controller's
+# units, because the flat netlist keeps none of them.
+PNR_GL_TESTS_router := test_path test_gl_reset
+PNR_GL_TESTS_dn := test_dn_gl_receive test_dn_gl_reset
+PNR_GL_TESTS_edac := test_edac_gl_traffic test_edac_gl_reset
+PNR_GL_RAM_router := dv/gl/fakeram7_256x32.sv
+PNR_GL_RAM_dn := dv/gl/fakeram7_256x32.sv
+PNR_GL_RAM_edac := dv/gl/fakeram7_2048x39.sv
+PNR_GL_PACKAGES_router := wwk_pkg.sv
+PNR_GL_PACKAGES_dn := wwk_pkg.sv wwk_dn_pkg.sv
+PNR_GL_PACKAGES_edac := wwk_pkg.sv wwk_edac_pkg.sv
+PNR_GL_BENCH_router = dv/tb/wwk_tb.sv
+PNR_GL_BENCH_dn = dv/dn/tb/wwk_dn_tb.sv
+PNR_GL_BENCH_edac = $(EDAC_DIR)/tb/wwk_edac_cover.sv $(EDAC_DIR)/tb/wwk_edac_tb.sv
+PNR_GL_TOP_router = $(DV_TOP)
+PNR_GL_TOP_dn = $(DN_TOP)
+PNR_GL_TOP_edac = $(EDAC_TOP)
+PNR_GL_SEED_router = $(DV_SEED)
+PNR_GL_SEED_dn = $(DN_SEED)
+PNR_GL_SEED_edac = $(EDAC_SEED)
+PNR_GL_ENV_router := dv_env
+PNR_GL_ENV_dn := dn_env
+PNR_GL_ENV_edac := edac_env
+PNR_GL_PATH_router = dv/gl dv dv/env dv/tests
+PNR_GL_PATH_dn = dv/gl $(DN_DIR)/env $(DN_DIR)/model dv/env
+PNR_GL_PATH_edac = dv/gl $(EDAC_DIR)/env $(EDAC_DIR)/model dv/env
+PNR_GL_KNOWN_router = dv/known_failures.txt
+PNR_GL_KNOWN_dn = $(DN_DIR)/known_failures.txt
+PNR_GL_KNOWN_edac = $(EDAC_DIR)/known_failures.txt
 
-pnr-gl: $(PNR_GL_DIR)/sources.f
-	@test -n "$(GL_CELL_MODELS)" && test -f $(GL_CELL_DIR)/empty.v || { echo "no cell models in $(GL_CELL_DIR)"; exit 1; }
-	@for test in $(GL_TESTS); do \
-	  rm -rf $(PNR_GL_DIR)/$$test && mkdir -p $(PNR_GL_DIR)/$$test && echo "gate level: $$test"; \
-	  (cd $(PNR_GL_DIR)/$$test && $(call dv_env,$$test) PYTHONPATH=$(DV_ROOT)/dv/gl:$(DV_ROOT)/dv:$(DV_ROOT)/dv/env:$(DV_ROOT)/dv/tests \
-	    $(call sim_cocotb,$(abspath $(PNR_GL_DIR)/sources.f),$(DV_TOP),$(DV_SEED),$(GL_SIM_OPTS),) > sim.log 2>&1; \
-	    echo $$? > exit_status) & \
-	done; wait
-	@$(PYTHON) dv/results.py --known dv/known_failures.txt $(addprefix $(PNR_GL_DIR)/,$(GL_TESTS)) \
-	  > $(PNR_GL_DIR)/results.txt; status=$$?; cat $(PNR_GL_DIR)/results.txt; exit $$status
-
-# GATE-LEVEL TESTS OF THE INTERFACE
-# The interface's netlist holds the default configuration, so the harness instantiates it
+# The interface's netlist holds the default configuration, so its testbench instantiates it
 # without parameters under WWK_DN_NETLIST, and the environment then models the default build.
-GL_DN_DIR = $(PNR_DN_DIR)/gl
-GL_DN_RTL_DIR = $(PNR_DN_DIR)/rtl
-GL_DN_NETLIST = $(PNR_DN_DIR)/syn/netlist.v
-GL_DN_TESTS := test_dn_gl_receive test_dn_gl_reset
-GL_DN_DEFINES := WWK_DN_NETLIST
+PNR_GL_DEFINES_router :=
+PNR_GL_DEFINES_dn := WWK_DN_NETLIST
+PNR_GL_DEFINES_edac :=
 
-.PHONY: pnr-gl-dn
+PNR_GL_LISTS := $(foreach block,$(PNR_ALL),$(PNR_DIR_$(block))/gl/sources.f)
+PNR_GL_TARGETS := $(foreach block,$(PNR_ALL),pnr-gl$(PNR_SUFFIX_$(block)))
+$(foreach block,$(PNR_ALL),$(eval pnr-gl$(PNR_SUFFIX_$(block)): PNR_BLOCK := $(block)))
+$(foreach block,$(PNR_ALL),$(eval pnr-gl$(PNR_SUFFIX_$(block)): $(PNR_DIR_$(block))/gl/sources.f))
 
-$(GL_DN_DIR)/sources.f: $(GL_DN_NETLIST) $(GL_DN_RTL_DIR)/files.f dv/gl/fakeram7_256x32.sv dv/dn/tb/wwk_dn_tb.sv
+pnr_space := $(subst ,, )
+pnr_gl_dir = $(pnr_folder)/gl
+pnr_gl_path = $(subst $(pnr_space),:,$(strip $(addprefix $(CURDIR)/,$(PNR_GL_PATH_$(PNR_BLOCK)))))
+
+$(PNR_GL_LISTS): %/gl/sources.f: %/syn/netlist.v %/rtl/files.f $$(PNR_GL_RAM_$$(call pnr_block,$$@)) \
+  $$(PNR_GL_BENCH_$$(call pnr_block,$$@))
 	@mkdir -p $(@D)
-	@printf '%s\n' $(abspath $(GL_CELL_MODELS) $(GL_DN_NETLIST) dv/gl/fakeram7_256x32.sv \
-	  $(GL_DN_RTL_DIR)/wwk_pkg.sv $(GL_DN_RTL_DIR)/wwk_dn_pkg.sv dv/dn/tb/wwk_dn_tb.sv) > $@
+	@printf '%s\n' $(abspath $(GL_CELL_MODELS) $< $(PNR_GL_RAM_$(PNR_BLOCK)) \
+	  $(addprefix $*/rtl/,$(PNR_GL_PACKAGES_$(PNR_BLOCK))) $(PNR_GL_BENCH_$(PNR_BLOCK))) > $@
 
-# Both tests run at once. The second PYTHONPATH replaces the one of dn_env, to add dv/gl.
-pnr-gl-dn: DN_DEFINES = $(GL_DN_DEFINES)
-pnr-gl-dn: $(GL_DN_DIR)/sources.f
+# The modules of a block run at once. PYTHONPATH and DV_DEFINES after the suite's environment
+# replace its own, to add dv/gl and to name the netlist's defines.
+$(PNR_GL_TARGETS):
 	@test -n "$(GL_CELL_MODELS)" && test -f $(GL_CELL_DIR)/empty.v || { echo "no cell models in $(GL_CELL_DIR)"; exit 1; }
-	@rm -f $(GL_DN_DIR)/results.txt
-	@for test in $(GL_DN_TESTS); do \
-	  rm -rf $(GL_DN_DIR)/$$test && mkdir -p $(GL_DN_DIR)/$$test && echo "gate level: $$test"; \
-	  (cd $(GL_DN_DIR)/$$test && start=$$(date +%s) && $(call dn_env,$$test) \
-	    PYTHONPATH=$(DN_ROOT)/dv/gl:$(DN_ROOT)/$(DN_DIR)/env:$(DN_ROOT)/$(DN_DIR)/model:$(DN_ROOT)/dv/env \
-	    $(call sim_cocotb,$(abspath $(GL_DN_DIR)/sources.f),$(DN_TOP),$(DN_SEED),$(GL_SIM_OPTS),$(GL_DN_DEFINES)) \
+	@rm -f $(pnr_gl_dir)/results.txt
+	@for test in $(PNR_GL_TESTS_$(PNR_BLOCK)); do \
+	  rm -rf $(pnr_gl_dir)/$$test && mkdir -p $(pnr_gl_dir)/$$test && echo "gate level: $$test"; \
+	  (cd $(pnr_gl_dir)/$$test && start=$$(date +%s) && $(call $(PNR_GL_ENV_$(PNR_BLOCK)),$$test) \
+	    PYTHONPATH=$(pnr_gl_path) DV_DEFINES='$(PNR_GL_DEFINES_$(PNR_BLOCK))' \
+	    $(call sim_cocotb,$(abspath $(pnr_gl_dir)/sources.f),$(PNR_GL_TOP_$(PNR_BLOCK)),$(PNR_GL_SEED_$(PNR_BLOCK)),$(GL_SIM_OPTS),$(PNR_GL_DEFINES_$(PNR_BLOCK))) \
 	    > sim.log 2>&1; echo $$? > exit_status; echo "gate level: $$test took $$(( $$(date +%s) - $$start )) s") & \
 	done; wait
-	@$(PYTHON) dv/results.py --known $(DN_DIR)/known_failures.txt $(addprefix $(GL_DN_DIR)/,$(GL_DN_TESTS)) \
-	  > $(GL_DN_DIR)/results.txt; status=$$?; cat $(GL_DN_DIR)/results.txt; exit $$status
+	@$(PYTHON) dv/results.py --known $(PNR_GL_KNOWN_$(PNR_BLOCK)) $(addprefix $(pnr_gl_dir)/,$(PNR_GL_TESTS_$(PNR_BLOCK))) \
+	  > $(pnr_gl_dir)/results.txt; status=$$?; cat $(pnr_gl_dir)/results.txt; exit $$status
