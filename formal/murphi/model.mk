@@ -8,6 +8,33 @@ MODEL_CC ?= cc
 MODEL_CFLAGS := -O2 -mcx16 -pthread
 MODEL_DIR := formal/murphi
 
+# EDAC RUNS
+# The EDAC model does not finish within the limit with every feature on, so each run below
+# leaves some out. The groups name what a run keeps.
+MODEL_EDAC_BASE := Inits=0,Injections=0,HeldUpsets=0,DoubleUpsets=0
+MODEL_EDAC_DOUBLE := Inits=0,Injections=0,HeldUpsets=0,SingleUpsets=0
+MODEL_EDAC_HELD := Inits=0,Injections=0,MemoryUpsets=0,Scrubber=0
+MODEL_EDAC_INIT := Injections=0,HeldUpsets=0,DoubleUpsets=0,Partials=0
+MODEL_EDAC_INIT_PARTIAL := Injections=0,HeldUpsets=0,DoubleUpsets=0,Scrubber=0
+MODEL_EDAC_INJECT := Inits=0,Upsets=0,Scrubber=0
+MODEL_EDAC_PLAIN := Inits=0,Injections=0,Upsets=0
+MODEL_EDAC_RUNS := \
+	edac|edac_pipeline|$(MODEL_EDAC_BASE)| \
+	edac_double|edac_pipeline|$(MODEL_EDAC_DOUBLE)| \
+	edac_held|edac_pipeline|$(MODEL_EDAC_HELD)| \
+	edac_init|edac_pipeline|$(MODEL_EDAC_INIT)| \
+	edac_init_partial|edac_pipeline|$(MODEL_EDAC_INIT_PARTIAL)| \
+	edac_inject|edac_pipeline|$(MODEL_EDAC_INJECT)| \
+	edac_scrub_bound|edac_pipeline|$(MODEL_EDAC_PLAIN),ScrubWithin=5|scrub_read_issued_within_the_bound \
+	edac_no_cancel|edac_pipeline|$(MODEL_EDAC_BASE),Cancel=0|write-back_never_follows_a_younger_write \
+	edac_no_hazard|edac_pipeline|$(MODEL_EDAC_PLAIN),Scrubber=0,Hazard=0|read_returns_the_last_write \
+	edac_init_no_clear|edac_pipeline|$(MODEL_EDAC_INIT),InitClear=0|write-back_never_follows_a_younger_write \
+	edac_init_no_drain|edac_pipeline|$(MODEL_EDAC_INIT),InitDrain=0|read_returns_the_last_write \
+	edac_init_waits_for_write_back|edac_pipeline|$(MODEL_EDAC_INIT),InitWaitsForWriteBack=1|no_deadlock \
+	edac_inject_next_stored|edac_pipeline|$(MODEL_EDAC_INJECT),InjectMarked=0|injection_hits_the_marked_write \
+	edac_held_unchecked|edac_pipeline|$(MODEL_EDAC_HELD),HeldCheck=0|read_returns_the_last_write \
+	edac_scrub_not_first|edac_pipeline|$(MODEL_EDAC_PLAIN),ScrubStarveFirst=0|scrub_read_issued_within_the_bound
+
 # RUNS
 # Each run is name|model|constant=value,...|property that must fail, with an underscore for
 # each space of the property. A run with no property must end without an error, every cover hit.
@@ -33,7 +60,9 @@ MODEL_RUNS := \
 	pipeline_parity_drops|dn_pipeline|ParityDrops=1|no_drop_of_a_first_copy \
 	pipeline_parity_no_insert|dn_pipeline|ParityNoInsert=1|one_duplicate_per_upset \
 	pipeline_hold_compare|dn_pipeline|HoldCompare=1|one_verdict_per_check \
-	pipeline_wait_for_free|dn_pipeline|WaitForFree=1|verdict_within_two_cycles_of_the_EOP
+	pipeline_wait_for_free|dn_pipeline|WaitForFree=1|verdict_within_two_cycles_of_the_EOP \
+	$(MODEL_EDAC_RUNS)
+
 
 .PHONY: model
 
