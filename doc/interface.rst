@@ -955,6 +955,9 @@ written in a later free cycle of its bank's port, counted in WB_WRITTEN.
   cycle is free for the correction.
 * A read of a word whose write-back waits reads the stored word again and corrects it again,
   with the same answer.
+* A host write to the word that issues in the decode cycle of the read, before the register is
+  loaded, counts in WB_CANCELLED as well.
+* A partial write loads no write-back, because its merged word repairs the word.
 
 Port schedule
 ~~~~~~~~~~~~~
@@ -1012,7 +1015,8 @@ A start by software in mid-traffic goes as follows:
   request taken at or before the end of that cycle is served from the memory before the sweep.
   ``req_ready_o`` is low from the next cycle.
 * The scrubber's waiting request is withdrawn. Write-backs are no longer written, and they
-  neither starve nor hold a host request back.
+  neither starve nor hold a host request back. Corrections found during the drain are loaded,
+  skipped or dropped by the usual rules.
 * Requests already taken issue as usual, and scrub reads already issued complete. Call d the
   first cycle after the APB setup cycle in which no request waits to issue, no access or scrub
   read is in its decode cycle and no reserved write of a partial write is pending. At edge d + 1 every write-back
