@@ -1,4 +1,7 @@
 from edac_code import CODE_BITS, CODE_MASK
+from edac_model import COUNT_MAX, COUNTERS, DISAGREE, REGISTER_NAMES
+
+COUNT_BITS = 16
 
 VPI_HINT = ("the simulator build must give VPI access to the RAM arrays "
             "(for Verilator, public_flat_rw on memory of wwk_sram_sp)")
@@ -77,3 +80,49 @@ class Memory:
         if stored is None:
             raise AssertionError(f"stored word {addr:#06x} is unknown")
         self.flip(addr, stored ^ value)
+
+
+class CounterFlops:
+    """The counters of the register unit (u_regs.count_q), one 16-bit slot each in address order
+    from SWEEPS. The build without TMR may leave out the DISAGREE slots at the top."""
+
+    def __init__(self, env):
+        self.env = env
+        try:
+            self.handle = env.dut.u_edac.u_regs.count_q
+        except AttributeError:
+            raise AssertionError("the counter flops u_edac.u_regs.count_q are not reachable through VPI "
+                                 "(for Verilator, public_flat_rw on count_q of wwk_edac_regs)") from None
+        self.width = len(self.handle)
+        allowed = [COUNT_BITS * len(COUNTERS)]
+        if not env.config.tmr:
+            allowed.append(COUNT_BITS * (len(COUNTERS) - len(DISAGREE)))
+        if self.width not in allowed:
+            raise AssertionError(f"count_q has {self.width} bits, expected one of {allowed} "
+                                 f"({COUNT_BITS} for each counter)")
+        slots = self.width // COUNT_BITS
+        # DISAGREE slots of a build without TMR read 0 whatever they hold, so they are left alone
+        self.slots = {addr: slot for slot, addr in enumerate(COUNTERS[:slots])
+                      if env.config.tmr or addr not in DISAGREE}
+
+    def read(self):
+        value = as_int(self.handle)
+        if value is None:
+            raise AssertionError(f"{self.handle._path} holds unknown bits")
+        return value
+
+    def preload(self, values):
+        """Set counters {addr: count} at the next falling edge, in the design and in the model."""
+        unknown = [REGISTER_NAMES[addr] for addr in values if addr not in self.slots]
+        if unknown:
+            raise ValueError(f"no slot of count_q for {unknown}")
+
+        def load():
+            vector = self.read()
+            for addr, count in values.items():
+                shift = COUNT_BITS * self.slots[addr]
+                vector = vector & ~(COUNT_MAX << shift) | (count & COUNT_MAX) << shift
+                self.env.model.preload(addr, count)
+            self.handle.value = vector
+
+        self.env.at(self.env.edge + 1, load)

@@ -12,8 +12,8 @@ from edac_agents import HostItem, RequestDriver, ResponseSink
 from edac_backdoor import Memory
 from edac_code import CODE_MASK, DATA_MASK
 from edac_model import (
-    COUNTERS, CTRL, CTRL_INIT_START, ERROR_LOG, IRQ_STATUS, REGISTER_NAMES, STATUS, EdacConfig, EdacModel,
-    Response, strobe_mask,
+    COUNTERS, CTRL, CTRL_INIT_START, CTRL_SCRUB_EN, CTRL_WB_EN, ERROR_LOG, IRQ_STATUS, REGISTER_NAMES, STATUS,
+    EdacConfig, EdacModel, Request, Response, strobe_mask,
 )
 
 CLOCK_PERIOD_PS = 2500
@@ -465,6 +465,49 @@ class EdacEnv:
         `edge` (now by default), and then any write-back of it that the RAM already shows."""
         self.model.scrub_read(addr, self.edge if edge is None else edge)
         self._watch_writebacks(self.edge)
+
+    def behind_writeback(self, addr, late, lead=5, trail=6):
+        """Queue a read of `addr`, which must hold a single-bit error, among back-to-back reads of
+        other words of its bank, and `late` (a request to `addr`) `lead` cycles after it. Host
+        requests go before a write-back that does not starve, so the write-back of `addr` still
+        waits when `late` issues, and the backdoor checks that. A host write is then told to the
+        model as a cancellation. Returns (read item, late item, edge at which `late` is taken)."""
+        config = self.config
+        if self.model.regs[CTRL] & (CTRL_WB_EN | CTRL_SCRUB_EN) != CTRL_WB_EN:
+            raise ValueError("the write-back must be enabled and the scrubber stopped")
+        if late.addr != addr or lead < 3:
+            raise ValueError(f"{late} must go to {addr:#06x} at least three cycles after the read, "
+                             "once the write-back is loaded")
+        bank = config.bank(addr)
+        others = [config.address(bank, index) for index in range(config.bank_words)
+                  if config.address(bank, index) != addr]
+        if len(others) < lead + trail:
+            raise ValueError(f"bank {bank} has too few words to keep it busy")
+
+        start = self.edge + 3
+        taken = start + lead
+        read = self.send(Request(False, addr), at=start, label="read with a write-back")
+        item = None
+        for offset, other in zip(range(1, lead + trail + 1), others):
+            if offset == lead:
+                item = self.send(late, at=taken, label="behind the write-back")
+            self.send(Request(False, other), at=start + offset + (offset >= lead))
+        repaired = self.memory.codeword(addr)
+        if repaired is None:
+            raise ValueError(f"{addr:#06x} holds no backdoor flip")
+
+        def check():
+            if read.taken != start or item.taken != taken:
+                self.fail(f"read of {addr:#06x} taken at edge {read.taken} and {late} at {item.taken}, "
+                          f"offered for edges {start} and {taken}")
+            if self.memory.read(addr) == repaired:
+                self.fail(f"write-back of {addr:#06x} written by edge {taken}, while host reads of bank "
+                          f"{bank} issued in every cycle")
+            if late.write:
+                self.model.writeback_cancelled()
+
+        self.at(taken, check)
+        return read, item, taken
 
     def backpressure(self, rsp_ready=None, req_gap=None):
         """Chance that rsp_ready is high in a cycle, chance of an idle cycle before a request."""

@@ -565,6 +565,30 @@ class EdacModel:
     def count(self, addr, amount=1):
         self.counters[addr] = min(self.counters[addr] + amount, COUNT_MAX)
 
+    def preload(self, addr, value):
+        """A counter set through the backdoor."""
+        self.counters[addr] = value & COUNT_MAX
+
+    def clear_met(self, addr, events=1):
+        """A clear of counter `addr` performed in the cycle of `events` of its events. The clear goes
+        first, so the counter holds the events."""
+        self.counters[addr] = min(events, COUNT_MAX)
+
+    def writeback_cancelled(self):
+        """The testbench saw that a write-back left open between written and cancelled was still
+        waiting when the host write to its word issued."""
+        if not self.either:
+            raise ModelError("no write-back is open between written and cancelled")
+        self.either -= 1
+        self.count(WB_CANCELLED)
+
+    def register_upset(self, addr):
+        """A failed parity check of CTRL or SCRUB_PERIOD: counted, and the reset value reloaded."""
+        if addr not in (CTRL, SCRUB_PERIOD):
+            raise ValueError(f"{addr:#05x} carries no parity bit")
+        self.parity_error()
+        self.regs[addr] = self.config.scrub_period_reset if addr == SCRUB_PERIOD else REGISTERS[CTRL][2]
+
     def disagree(self, replica):
         """A cycle in which replica `replica` (0 to 2) of some TMR register disagreed."""
         if self.config.tmr:

@@ -393,3 +393,39 @@ def test_upset_counts():
     plain = ready_model(EdacConfig(tmr=False))
     plain.disagree(0)
     assert plain.reg_read(0x060)[0] == 0
+
+
+def test_write_back_seen_cancelled():
+    model = ready_model()
+    model.flip(0, 1)
+    run(model, Request(False, 0), 100)
+    run(model, Request(True, 0, 1), 104)
+    model.writeback_cancelled()
+    assert model.reg_read(WB_CANCELLED)[0] == 1
+    assert model.reg_read(WB_WRITTEN)[0] == 0
+    with pytest.raises(AssertionError):
+        model.writeback_cancelled()
+
+
+def test_preload_saturates_and_clear_met():
+    model = ready_model()
+    model.preload(CORRECTED_HOST, COUNT_MAX - 1)
+    for _ in range(2):
+        model.count(CORRECTED_HOST)
+    assert model.reg_read(CORRECTED_HOST)[0] == COUNT_MAX
+    model.reg_write(CORRECTED_HOST, 0)
+    model.clear_met(CORRECTED_HOST)
+    assert model.reg_read(CORRECTED_HOST)[0] == 1
+
+
+def test_register_upset_reloads_the_reset_value():
+    model = ready_model()
+    model.reg_write(SCRUB_PERIOD, 7)
+    model.reg_write(CTRL, 0)
+    model.register_upset(SCRUB_PERIOD)
+    model.register_upset(CTRL)
+    assert model.reg_read(SCRUB_PERIOD)[0] == 1024
+    assert model.reg_read(CTRL)[0] == 0x3
+    assert model.reg_read(0x05C)[0] == 2
+    with pytest.raises(ValueError):
+        model.register_upset(IRQ_ENABLE)

@@ -280,12 +280,15 @@ module wwk_edac_cover
   cover property (@(posedge clk) disable iff (!rst_n) read_counter_full && apb_offset == OffSweeps + 10'd6);
   cover_parity_errors_saturated :
   cover property (@(posedge clk) disable iff (!rst_n) read_counter_full && apb_offset == OffSweeps + 10'd7);
+`ifndef WWK_TMR_OFF
+  // Without TMR no register has replicas, so the DISAGREE counters stay 0.
   cover_disagree_0_saturated :
   cover property (@(posedge clk) disable iff (!rst_n) read_counter_full && apb_offset == OffSweeps + 10'd8);
   cover_disagree_1_saturated :
   cover property (@(posedge clk) disable iff (!rst_n) read_counter_full && apb_offset == OffSweeps + 10'd9);
   cover_disagree_2_saturated :
   cover property (@(posedge clk) disable iff (!rst_n) read_counter_full && apb_offset == OffSweeps + 10'd10);
+`endif
 
   // INTERRUPT
   cover_apb_write_with_take :
