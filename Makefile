@@ -51,7 +51,7 @@ all: ci
 
 ci: lint elab test coverage formal mutants
 
-# Protocol models of the dual-network interface, outside CI: make model
+# Protocol models of the dual-network interface and the EDAC pipeline, outside CI: make model
 
 # LINT
 lint: lint-verilator lint-slang lint-format
@@ -117,7 +117,7 @@ test-model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
 
 # COVERAGE
-coverage: test-verilator test-dn-verilator
+coverage: test-verilator test-dn-verilator test-edac-verilator
 	$(PYTHON) dv/coverage.py $(DV_VLT_DIR)/coverage.dat --waivers dv/coverage_waivers.txt
 
 # FORMAL
