@@ -66,8 +66,7 @@ module wwk_dn_regs
   } counter_e;
 
   localparam int unsigned NumCounters = 17;
-  localparam word_t RegCounterLast = RegCounterFirst + word_t'(NumCounters - 1);
-  localparam int unsigned NumTmr = 9;
+  localparam int unsigned NumTmr = 8;
 
   localparam int unsigned AgeCountW = Cfg.AgeTickCycles > 1 ? $clog2(Cfg.AgeTickCycles) : 1;
 
@@ -85,7 +84,6 @@ module wwk_dn_regs
   endfunction
 
   logic [NumTmr-1:0][1:0] tmr_pairs;
-  logic [       1:0]      own_pairs;
 
   // APB ACCESS
   localparam int unsigned StrbW = DataW / 8;
@@ -120,7 +118,6 @@ module wwk_dn_regs
   logic mapped;
   logic clear_write;
 
-  assign is_counter = word >= RegCounterFirst && word <= RegCounterLast;
   assign mapped = word <= RegIrqEnable || is_counter;
   assign clear_write = write && |access_strb;
 
@@ -135,8 +132,6 @@ module wwk_dn_regs
   logic [  TimeoutW-1:0] timeout_limit_d;
   logic [AgePeriodW-1:0] age_period_q;
   logic [AgePeriodW-1:0] age_period_d;
-  logic [      IrqW-1:0] irq_enable_q;
-  logic [      IrqW-1:0] irq_enable_d;
 
   always_comb begin
     net_enable_d = net_enable_q;
@@ -144,7 +139,6 @@ module wwk_dn_regs
     prescale_d = prescale_q;
     timeout_limit_d = timeout_limit_q;
     age_period_d = age_period_q;
-    irq_enable_d = irq_enable_q;
 
     if (write) begin
       case (word)
@@ -166,9 +160,6 @@ module wwk_dn_regs
           if (access_strb[0]) begin
             age_period_d = age_clamp(access_wdata[AgePeriodW-1:0]);
           end
-        end
-        RegIrqEnable: begin
-          irq_enable_d = (irq_enable_q & ~write_mask[IrqW-1:0]) | write_ones[IrqW-1:0];
         end
         default: ;
       endcase
@@ -235,18 +226,6 @@ module wwk_dn_regs
       .disagree_o(tmr_pairs[4])
   );
 
-  wwk_tmr_reg #(
-      .Width     (IrqW),
-      .TmrEnable (Cfg.TmrEnable),
-      .ResetValue('0)
-  ) u_irq_enable (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .d_i       (irq_enable_d),
-      .q_o       (irq_enable_q),
-      .disagree_o(tmr_pairs[5])
-  );
-
   // TIMEOUT PRESCALER
   // The count is rewritten every cycle, so one parity bit stands in for its replicas. A count
   // that fails its check restarts from zero without a tick, which can only delay a timeout.
@@ -295,7 +274,7 @@ module wwk_dn_regs
       .rst_ni    (rst_ni),
       .d_i       (age_count_d),
       .q_o       (age_count_q),
-      .disagree_o(tmr_pairs[8])
+      .disagree_o(tmr_pairs[7])
   );
 
   // CONTROL OUTPUTS
@@ -309,32 +288,31 @@ module wwk_dn_regs
       };
 
   // FAULT EVENTS
-  // The replica pairs of the other units are registered on entry because they arrive through
-  // an OR tree that spans the block, and this module's own pairs join them there. Counting and
-  // the interrupt see them one cycle late. The odd replica is named once for the block, which
-  // is exact under a single upset. Parity failures count in the cycle they are seen.
-  logic [1:0] tmr_pairs_q;
+  // The other units' pairs arrive through an OR tree that spans the block, and this module's own
+  // pairs join them. Parity failures count in the cycle they are seen.
   logic [2:0] disagree;
   logic       parity_err;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tmr_pairs_q <= '0;
-    end else begin
-      tmr_pairs_q <= event_i.tmr_err | own_pairs;
-    end
-  end
+  wwk_reg_disagree #(
+      .NumPairs(NumTmr + 1)
+  ) u_disagree (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .pairs_i   ({tmr_pairs, event_i.tmr_err}),
+      .disagree_o(disagree)
+  );
 
-  assign disagree[0] = tmr_pairs_q[0] && !tmr_pairs_q[1];
-  assign disagree[1] = tmr_pairs_q[0] && tmr_pairs_q[1];
-  assign disagree[2] = !tmr_pairs_q[0] && tmr_pairs_q[1];
-  assign parity_err  = event_i.parity_err || !prescale_count_ok;
+  assign parity_err = event_i.parity_err || !prescale_count_ok;
 
   // COUNTERS
-  // Counters are data and stay in plain flops.
+  // Several events arrive from input pins through the transmitter late in the cycle, so every
+  // counter but EXPIRIES selects a sum formed from its flops. EXPIRIES adds the count of the
+  // filter's register. The DISAGREE counters share one sum.
+  localparam logic [NumCounters-1:0] AddStep = NumCounters'(1) << CountExpiries;
+  localparam logic [NumCounters-1:0] SharedSum = NumCounters'(3'b111) << CountDisagree0;
+
   step_t  [NumCounters-1:0] count_step;
-  logic   [NumCounters-1:0] count_clear;
-  count_t [NumCounters-1:0] count_q;
+  count_t                   count_read;
 
   always_comb begin
     count_step = '0;
@@ -357,45 +335,28 @@ module wwk_dn_regs
     count_step[CountDisagree2] = step_t'(disagree[2]);
   end
 
-  // The stepped value is formed from the flops alone and the event only selects it, because
-  // several events arrive from input pins through the transmitter late in the cycle. A clear
-  // that meets an event leaves the event's count, so the event is not lost.
-  for (genvar counter = 0; counter < NumCounters; counter++) begin : gen_counter
-    count_t stepped;
-
-    if (counter == CountExpiries) begin : gen_add
-      logic [CountW:0] sum;
-
-      assign sum = {1'b0, count_q[counter]} + (CountW + 1)'(count_step[counter]);
-      assign stepped = sum[CountW] ? '1 : sum[CountW-1:0];
-    end else begin : gen_increment
-      assign stepped = count_q[counter] == '1 ? '1 : count_q[counter] + count_t'(1);
-    end
-
-    assign count_clear[counter] = clear_write && word == RegCounterFirst + word_t'(counter);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        count_q[counter] <= '0;
-      end else if (count_clear[counter]) begin
-        count_q[counter] <= count_t'(count_step[counter]);
-      end else if (count_step[counter] != '0) begin
-        count_q[counter] <= stepped;
-      end
-    end
-  end
+  wwk_reg_counters #(
+      .NumCounters(NumCounters),
+      .CountW     (CountW),
+      .StepW      (ExpireW),
+      .WordW      (WordW),
+      .FirstWord  (RegCounterFirst),
+      .AddStep    (AddStep),
+      .SharedSum  (SharedSum)
+  ) u_counters (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .step_i (count_step),
+      .word_i (word),
+      .clear_i(clear_write),
+      .hit_o  (is_counter),
+      .count_o(count_read)
+  );
 
   // INTERRUPT
-  // The pending causes and the output decide whether software is called, so both are voted.
-  typedef struct packed {
-    logic [IrqW-1:0] status;
-    logic            irq;
-  } irq_t;
-
   logic [IrqW-1:0] irq_set;
-  logic [IrqW-1:0] irq_clear;
-  irq_t            irq_q;
-  irq_t            irq_d;
+  logic [IrqW-1:0] irq_status;
+  logic [IrqW-1:0] irq_enable;
 
   always_comb begin
     irq_set                 = '0;
@@ -408,25 +369,22 @@ module wwk_dn_regs
     irq_set[IrqEvicted]     = event_i.evicted;
   end
 
-  assign irq_clear = write && word == RegIrqStatus ? write_ones[IrqW-1:0] : '0;
-  assign irq_d = '{
-          status: (irq_q.status & ~irq_clear) | irq_set,
-          irq: |(irq_q.status & irq_enable_q)
-      };
-
-  wwk_tmr_reg #(
-      .Width     ($bits(irq_t)),
-      .TmrEnable (Cfg.TmrEnable),
-      .ResetValue('0)
+  wwk_reg_irq #(
+      .Width    (IrqW),
+      .TmrEnable(Cfg.TmrEnable)
   ) u_irq (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .d_i       (irq_d),
-      .q_o       (irq_q),
-      .disagree_o(tmr_pairs[6])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .set_i         (irq_set),
+      .status_write_i(write && word == RegIrqStatus),
+      .enable_write_i(write && word == RegIrqEnable),
+      .write_mask_i  (write_mask[IrqW-1:0]),
+      .write_ones_i  (write_ones[IrqW-1:0]),
+      .status_o      (irq_status),
+      .enable_o      (irq_enable),
+      .irq_o         (irq_o),
+      .disagree_o    (tmr_pairs[5])
   );
-
-  assign irq_o = irq_q.irq;
 
   // READ MULTIPLEXER
   data_t read_word;
@@ -442,15 +400,9 @@ module wwk_dn_regs
       RegAgePeriod:       read_word = DataW'(age_period_q);
       RegStatus:          read_word = DataW'({status_i.quiet, status_i.out_of_service, link_up_i});
       RegBuild:           read_word = {16'(Cfg.AgeTickCycles), 8'(Cfg.AgeMax), 7'b0, Cfg.TmrEnable};
-      RegIrqStatus:       read_word = DataW'(irq_q.status);
-      RegIrqEnable:       read_word = DataW'(irq_enable_q);
-      default: begin
-        for (int unsigned counter = 0; counter < NumCounters; counter++) begin
-          if (word == RegCounterFirst + word_t'(counter)) begin
-            read_word = DataW'(count_q[counter]);
-          end
-        end
-      end
+      RegIrqStatus:       read_word = DataW'(irq_status);
+      RegIrqEnable:       read_word = DataW'(irq_enable);
+      default:            read_word = DataW'(count_read);
     endcase
   end
 
@@ -478,15 +430,8 @@ module wwk_dn_regs
       .done_i   (access),
       .rdata_i  (mapped ? read_word : '0),
       .error_i  (!mapped),
-      .tmr_err_o(tmr_pairs[7])
+      .tmr_err_o(tmr_pairs[6])
   );
-
-  always_comb begin
-    own_pairs = '0;
-    for (int unsigned index = 0; index < NumTmr; index++) begin
-      own_pairs |= tmr_pairs[index];
-    end
-  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -520,31 +465,6 @@ module wwk_dn_regs
   age_tick_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) age_tick |=> !age_tick)
   else $error("aging ticked twice in a row");
-
-  // Counters and interrupt
-  for (genvar counter = 0; counter < NumCounters; counter++) begin : gen_counter_check
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        count_q[counter] == '1 && !count_clear[counter] |=> count_q[counter] == '1)
-    else $error("counter %0d wrapped", counter);
-
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        count_clear[counter] |=> count_q[counter] == count_t'($past(
-        count_step[counter]
-    )))
-    else $error("counter %0d clear lost its event", counter);
-  end
-
-  irq_set_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ##1 ($past(
-      irq_set
-  ) & ~irq_q.status) == '0)
-  else $error("interrupt cause not recorded");
-
-  irq_out_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ##1 irq_o == $past(
-      |(irq_q.status & irq_enable_q)
-  ))
-  else $error("interrupt output does not follow status and enable");
 `endif
 
 endmodule

@@ -71,25 +71,21 @@ module wwk_edac_regs
   } counter_e;
 
   localparam int unsigned NumCounters = 11;
-  localparam word_t RegCounterLast = RegCounterFirst + word_t'(NumCounters - 1);
   localparam int unsigned StepW = BankCountW;
-  localparam int unsigned NumTmr = 4;
+  localparam int unsigned NumTmr = 3;
 
   typedef logic [StepW-1:0] step_t;
 
   // Largest count of events in one cycle
-  function automatic int unsigned max_step(int unsigned counter);
-    case (counter)
-      CountUncorrectable: return 2;  // host access and scrub read
-      CountWbSkipped: return 2;
-      CountWbWritten: return Cfg.Banks;
-      CountWbCancelled: return Cfg.Banks;
-      default: return 1;
-    endcase
-  endfunction
+  localparam step_t [NumCounters-1:0] MaxStep = '{
+      CountUncorrectable: step_t'(2),  // host access and scrub read
+      CountWbSkipped: step_t'(2),
+      CountWbWritten: step_t'(Cfg.Banks),
+      CountWbCancelled: step_t'(Cfg.Banks),
+      default: step_t'(1)
+  };
 
   logic  [ NumTmr-1:0][1:0] tmr_pairs;
-  logic  [        1:0]      own_pairs;
 
   // APB ACCESS
   logic                     access;
@@ -122,7 +118,6 @@ module wwk_edac_regs
   logic mapped;
   logic clear_write;
 
-  assign is_counter  = word >= RegCounterFirst && word <= RegCounterLast;
   assign mapped      = word <= RegIrqEnable || is_counter;
   assign clear_write = write && |access_strb;
 
@@ -135,8 +130,6 @@ module wwk_edac_regs
   logic                 scrub_period_ok;
   logic                 inject_arm_q;
   logic                 inject_arm_d;
-  logic   [   IrqW-1:0] irq_enable_q;
-  logic   [   IrqW-1:0] irq_enable_d;
   data_t                inject_data_q;
   data_t                inject_data_d;
   check_t               inject_check_q;
@@ -148,7 +141,6 @@ module wwk_edac_regs
     ctrl_d = ctrl_ok ? ctrl_q : CtrlReset;
     scrub_period_d = scrub_period_ok ? scrub_period_q : ScrubPeriodReset;
     inject_arm_d = inject_arm_q;
-    irq_enable_d = irq_enable_q;
     inject_data_d = inject_data_q;
     inject_check_d = inject_check_q;
 
@@ -170,9 +162,6 @@ module wwk_edac_regs
           if (access_strb[0]) begin
             inject_arm_d = access_wdata[0];
           end
-        end
-        RegIrqEnable: begin
-          irq_enable_d = (irq_enable_q & ~write_mask[IrqW-1:0]) | write_ones[IrqW-1:0];
         end
         default: ;
       endcase
@@ -227,18 +216,6 @@ module wwk_edac_regs
       .disagree_o(tmr_pairs[0])
   );
 
-  wwk_tmr_reg #(
-      .Width     (IrqW),
-      .TmrEnable (Cfg.TmrEnable),
-      .ResetValue('0)
-  ) u_irq_enable (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .d_i       (irq_enable_d),
-      .q_o       (irq_enable_q),
-      .disagree_o(tmr_pairs[1])
-  );
-
   // INJECTION MASKS
   // The masks only shape the error of the one marked word, which is wrong by intent, so they
   // stay in plain flops.
@@ -264,25 +241,21 @@ module wwk_edac_regs
       };
 
   // FAULT EVENTS
-  // The replica pairs of the other units are registered on entry, and this module's own pairs
-  // join them there, so counting and the interrupt see them one cycle late. The odd replica is
-  // named once for the block, which is exact under a single upset.
-  logic [1:0] tmr_pairs_q;
+  // The other units' pairs arrive through an OR tree that spans the block, and this module's own
+  // pairs join them.
   logic [2:0] disagree;
   logic       parity_err;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tmr_pairs_q <= '0;
-    end else begin
-      tmr_pairs_q <= event_i.tmr_err | own_pairs;
-    end
-  end
+  wwk_reg_disagree #(
+      .NumPairs(NumTmr + 1)
+  ) u_disagree (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .pairs_i   ({tmr_pairs, event_i.tmr_err}),
+      .disagree_o(disagree)
+  );
 
-  assign disagree[0] = tmr_pairs_q[0] && !tmr_pairs_q[1];
-  assign disagree[1] = tmr_pairs_q[0] && tmr_pairs_q[1];
-  assign disagree[2] = !tmr_pairs_q[0] && tmr_pairs_q[1];
-  assign parity_err  = event_i.parity_err || !ctrl_ok || !scrub_period_ok;
+  assign parity_err = event_i.parity_err || !ctrl_ok || !scrub_period_ok;
 
   // MEMORY ERRORS
   error_report_t host_error;
@@ -310,10 +283,12 @@ module wwk_edac_regs
   assign unused_scrub_partial = scrub_error.partial;
 
   // COUNTERS
-  // Counters are data and stay in plain flops.
+  // The error reports arrive from the decoders late in the cycle, so every counter selects a sum
+  // formed from its flops. The DISAGREE counters share one sum.
+  localparam logic [NumCounters-1:0] SharedSum = NumCounters'(3'b111) << CountDisagree0;
+
   step_t  [NumCounters-1:0] count_step;
-  logic   [NumCounters-1:0] count_clear;
-  count_t [NumCounters-1:0] count_q;
+  count_t                   count_read;
 
   always_comb begin
     count_step = '0;
@@ -330,63 +305,23 @@ module wwk_edac_regs
     count_step[CountDisagree2] = step_t'(disagree[2]);
   end
 
-  // The DISAGREE counters share one adder, because at most one of them moves in a cycle.
-  count_t            disagree_count;
-  logic   [CountW:0] disagree_sum;
-  count_t            disagree_stepped;
-
-  always_comb begin
-    case (tmr_pairs_q)
-      2'b01:   disagree_count = count_q[CountDisagree0];
-      2'b11:   disagree_count = count_q[CountDisagree1];
-      default: disagree_count = count_q[CountDisagree2];
-    endcase
-  end
-
-  assign disagree_sum = {1'b0, disagree_count} + (CountW + 1)'(1);
-  assign disagree_stepped = disagree_sum[CountW] ? '1 : disagree_sum[CountW-1:0];
-
-  // Every possible sum is formed from the flops alone and the step only selects one, because the
-  // error reports arrive from the decoders late in the cycle. A clear that meets an event leaves
-  // the event's count, so the event is not lost.
-  for (genvar counter = 0; counter < NumCounters; counter++) begin : gen_counter
-    localparam int unsigned MaxStep = max_step(counter);
-
-    count_t [MaxStep:1] stepped;
-    count_t             count_d;
-
-    if (counter >= CountDisagree0) begin : gen_shared_sum
-      assign stepped[1] = disagree_stepped;
-    end else begin : gen_own_sum
-      for (genvar step = 1; step <= MaxStep; step++) begin : gen_sum
-        logic [CountW:0] sum;
-
-        assign sum = {1'b0, count_q[counter]} + (CountW + 1)'(step);
-        assign stepped[step] = sum[CountW] ? '1 : sum[CountW-1:0];
-      end
-    end
-
-    always_comb begin
-      count_d = count_q[counter];
-      for (int unsigned step = 1; step <= MaxStep; step++) begin
-        if (int'(count_step[counter]) >= step) begin
-          count_d = stepped[step];
-        end
-      end
-    end
-
-    assign count_clear[counter] = clear_write && word == RegCounterFirst + word_t'(counter);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        count_q[counter] <= '0;
-      end else if (count_clear[counter]) begin
-        count_q[counter] <= count_t'(count_step[counter]);
-      end else begin
-        count_q[counter] <= count_d;
-      end
-    end
-  end
+  wwk_reg_counters #(
+      .NumCounters(NumCounters),
+      .CountW     (CountW),
+      .StepW      (StepW),
+      .WordW      (WordW),
+      .FirstWord  (RegCounterFirst),
+      .MaxStep    (MaxStep),
+      .SharedSum  (SharedSum)
+  ) u_counters (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .step_i (count_step),
+      .word_i (word),
+      .clear_i(clear_write),
+      .hit_o  (is_counter),
+      .count_o(count_read)
+  );
 
   // ERROR LOG
   // The log is data for software and stays in plain flops. A clear goes before the cycle's
@@ -438,16 +373,9 @@ module wwk_edac_regs
   end
 
   // INTERRUPT
-  // The pending causes and the output decide whether software is called, so both are voted.
-  typedef struct packed {
-    logic [IrqW-1:0] status;
-    logic            irq;
-  } irq_t;
-
   logic [IrqW-1:0] irq_set;
-  logic [IrqW-1:0] irq_clear;
-  irq_t            irq_q;
-  irq_t            irq_d;
+  logic [IrqW-1:0] irq_status;
+  logic [IrqW-1:0] irq_enable;
 
   always_comb begin
     irq_set                   = '0;
@@ -458,25 +386,22 @@ module wwk_edac_regs
     irq_set[IrqInitDone]      = event_i.init_done;
   end
 
-  assign irq_clear = write && word == RegIrqStatus ? write_ones[IrqW-1:0] : '0;
-  assign irq_d = '{
-          status: (irq_q.status & ~irq_clear) | irq_set,
-          irq: |(irq_q.status & irq_enable_q)
-      };
-
-  wwk_tmr_reg #(
-      .Width     ($bits(irq_t)),
-      .TmrEnable (Cfg.TmrEnable),
-      .ResetValue('0)
+  wwk_reg_irq #(
+      .Width    (IrqW),
+      .TmrEnable(Cfg.TmrEnable)
   ) u_irq (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .d_i       (irq_d),
-      .q_o       (irq_q),
-      .disagree_o(tmr_pairs[2])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .set_i         (irq_set),
+      .status_write_i(write && word == RegIrqStatus),
+      .enable_write_i(write && word == RegIrqEnable),
+      .write_mask_i  (write_mask[IrqW-1:0]),
+      .write_ones_i  (write_ones[IrqW-1:0]),
+      .status_o      (irq_status),
+      .enable_o      (irq_enable),
+      .irq_o         (irq_o),
+      .disagree_o    (tmr_pairs[1])
   );
-
-  assign irq_o = irq_q.irq;
 
   // READ MULTIPLEXER
   logic [MaxBanks-1:0] bank_present;
@@ -517,15 +442,9 @@ module wwk_edac_regs
       RegInjectData: read_word = inject_data_q;
       RegInjectCheck: read_word = RegW'(inject_check_q);
       RegInjectArm: read_word = RegW'(inject_arm_q);
-      RegIrqStatus: read_word = RegW'(irq_q.status);
-      RegIrqEnable: read_word = RegW'(irq_enable_q);
-      default: begin
-        for (int unsigned counter = 0; counter < NumCounters; counter++) begin
-          if (word == RegCounterFirst + word_t'(counter)) begin
-            read_word = RegW'(count_q[counter]);
-          end
-        end
-      end
+      RegIrqStatus: read_word = RegW'(irq_status);
+      RegIrqEnable: read_word = RegW'(irq_enable);
+      default: read_word = RegW'(count_read);
     endcase
   end
 
@@ -552,15 +471,8 @@ module wwk_edac_regs
       .done_i   (access),
       .rdata_i  (mapped ? read_word : '0),
       .error_i  (!mapped),
-      .tmr_err_o(tmr_pairs[3])
+      .tmr_err_o(tmr_pairs[2])
   );
-
-  always_comb begin
-    own_pairs = '0;
-    for (int unsigned index = 0; index < NumTmr; index++) begin
-      own_pairs |= tmr_pairs[index];
-    end
-  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -625,10 +537,6 @@ module wwk_edac_regs
   ))
   else $error("SCRUB_PERIOD kept an upset value after its failed check");
 
-  disagree_one_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(disagree))
-  else $error("two DISAGREE counters step in one cycle");
-
   // Control
   init_start_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_start |=> !init_start)
@@ -638,24 +546,7 @@ module wwk_edac_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni) event_i.inject_taken |=> !inject_arm_q)
   else $error("injection still armed after the marked write");
 
-  // Counters, log and interrupt
-  for (genvar counter = 0; counter < NumCounters; counter++) begin : gen_counter_check
-    assert property (@(posedge clk_i) disable iff (!rst_ni) int'(count_step[counter]) <= max_step(
-        counter
-    ))
-    else $error("counter %0d stepped past its sums", counter);
-
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        count_q[counter] == '1 && !count_clear[counter] |=> count_q[counter] == '1)
-    else $error("counter %0d wrapped", counter);
-
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        count_clear[counter] |=> count_q[counter] == count_t'($past(
-        count_step[counter]
-    )))
-    else $error("counter %0d clear lost its event", counter);
-  end
-
+  // Error log
   log_kept_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       error_log_q.valid && !error_log_clear |=> $stable(
@@ -671,17 +562,6 @@ module wwk_edac_regs
   ))
   else $error("logged error missing from an empty log, or the scrubber went first");
 
-  irq_set_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ##1 ($past(
-      irq_set
-  ) & ~irq_q.status) == '0)
-  else $error("interrupt cause not recorded");
-
-  irq_out_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ##1 irq_o == $past(
-      |(irq_q.status & irq_enable_q)
-  ))
-  else $error("interrupt output does not follow status and enable");
 `endif
 
 endmodule

@@ -37,7 +37,8 @@ dn_env = PYTHONPATH=$(DN_ROOT)/$(DN_DIR)/env:$(DN_ROOT)/$(DN_DIR)/model:$(DN_ROO
 
 # VERILATOR
 # The interface's own units and the router's wrappers that it instantiates are measured.
-DN_COVERED := 'wwk_dn_*' wwk_dual_net.sv wwk_tmr_reg.sv wwk_parity_reg.sv wwk_sram_sp.sv wwk_apb_slave.sv
+DN_COVERED := 'wwk_dn_*' wwk_dual_net.sv wwk_tmr_reg.sv wwk_parity_reg.sv wwk_sram_sp.sv wwk_apb_slave.sv \
+	'wwk_reg_*'
 DN_VLT_DIR := $(DN_BUILD)/verilator
 DN_VLT_CONFIG := $(DN_DIR)/tb/wwk_dn_tb.vlt
 DN_VLT_FLAGS := --cc --exe --vpi --prefix Vtop -o Vtop --top-module $(DN_TOP) \

@@ -33,7 +33,7 @@ UNITS = [
     (r"wwk_dn_rx\w*", "dn_rx", "dn:test_rx dn:test_smoke dn:test_random"),
     (r"wwk_dn_filter", "dn_filter", "dn:test_rx dn:test_aging dn:test_random"),
     (r"wwk_dn_merge", "dn_merge", "dn:test_rx dn:test_smoke dn:test_perf"),
-    (r"wwk_dn_regs", "dn_regs", "dn:test_regs dn:test_tx dn:test_rx dn:test_upset"),
+    (r"wwk_(dn_regs|reg_\w+)", "dn_regs", "dn:test_regs dn:test_tx dn:test_rx dn:test_upset"),
     (r"wwk_edac_issue", "edac_issue", "edac:test_random edac:test_perf edac:test_held edac:test_upsets"),
     (r"wwk_edac_decode", "edac_decode", "edac:test_random edac:test_errors edac:test_inject"),
     (r"wwk_edac_scrub", "edac_scrub", "edac:test_scrub edac:test_init edac:test_reset edac:test_upsets"),

@@ -8,7 +8,8 @@ SBY ?= sby
 FORMAL_EDAC_ROOT := $(abspath .)
 FORMAL_EDAC_TASKS := code data1 data2 order1 order2 wb1 wb2
 FORMAL_EDAC_RTL := rtl/wwk_pkg.sv rtl/wwk_hsiao_pkg.sv rtl/wwk_secded_pkg.sv rtl/wwk_edac_pkg.sv \
-	rtl/wwk_tmr_reg.sv rtl/wwk_parity_reg.sv rtl/wwk_apb_slave.sv $(wildcard rtl/wwk_edac_*.sv) rtl/wwk_edac.sv
+	rtl/wwk_tmr_reg.sv rtl/wwk_parity_reg.sv rtl/wwk_apb_slave.sv rtl/wwk_reg_disagree.sv rtl/wwk_reg_counters.sv \
+	rtl/wwk_reg_irq.sv $(wildcard rtl/wwk_edac_*.sv) rtl/wwk_edac.sv
 FORMAL_EDAC_SOURCES := formal/edac/wwk_edac.sby formal/edac/wwk_edac_formal.sv formal/edac/wwk_edac_check.sv \
 	formal/edac/wwk_edac_ram.sv formal/edac/wwk_edac_code_formal.sv $(FORMAL_EDAC_RTL)
 

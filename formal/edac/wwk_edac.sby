@@ -37,14 +37,14 @@ bugdata: smtbmc yices
 
 [script]
 code: read_slang -D FORMAL -D SYNTHESIS --top wwk_edac_code_formal wwk_pkg.sv wwk_hsiao_pkg.sv wwk_secded_pkg.sv wwk_edac_code_formal.sv
-data1: read_slang -D FORMAL -D SYNTHESIS -D EDAC_NARROW=4 -G Tmr=0 -G Banks=1 -G BankWords=2 -G ScrubStarve=2 --top wwk_edac_formal wwk_pkg.sv wwk_hsiao_pkg.sv wwk_secded_pkg.sv wwk_edac_pkg.sv wwk_tmr_reg.sv wwk_parity_reg.sv wwk_apb_slave.sv wwk_edac_issue.sv wwk_edac_decode.sv wwk_edac_scrub.sv wwk_edac_rsp.sv wwk_edac_regs.sv wwk_edac.sv wwk_edac_ram.sv wwk_edac_check.sv wwk_edac_formal.sv
-data2: read_slang -D FORMAL -D SYNTHESIS -D EDAC_NARROW=4 -G Tmr=0 -G Banks=2 -G BankWords=2 -G ScrubStarve=2 --top wwk_edac_formal wwk_pkg.sv wwk_hsiao_pkg.sv wwk_secded_pkg.sv wwk_edac_pkg.sv wwk_tmr_reg.sv wwk_parity_reg.sv wwk_apb_slave.sv wwk_edac_issue.sv wwk_edac_decode.sv wwk_edac_scrub.sv wwk_edac_rsp.sv wwk_edac_regs.sv wwk_edac.sv wwk_edac_ram.sv wwk_edac_check.sv wwk_edac_formal.sv
-order1: read_slang -D FORMAL -D SYNTHESIS -D EDAC_FREE_RAM -G Tmr=0 -G Banks=1 -G BankWords=2 -G ScrubStarve=2 --top wwk_edac_formal wwk_pkg.sv wwk_hsiao_pkg.sv wwk_secded_pkg.sv wwk_edac_pkg.sv wwk_tmr_reg.sv wwk_parity_reg.sv wwk_apb_slave.sv wwk_edac_issue.sv wwk_edac_decode.sv wwk_edac_scrub.sv wwk_edac_rsp.sv wwk_edac_regs.sv wwk_edac.sv wwk_edac_ram.sv wwk_edac_check.sv wwk_edac_formal.sv
-order2: read_slang -D FORMAL -D SYNTHESIS -D EDAC_FREE_RAM -G Tmr=0 -G Banks=2 -G BankWords=2 -G ScrubStarve=3 --top wwk_edac_formal wwk_pkg.sv wwk_hsiao_pkg.sv wwk_secded_pkg.sv wwk_edac_pkg.sv wwk_tmr_reg.sv wwk_parity_reg.sv wwk_apb_slave.sv wwk_edac_issue.sv wwk_edac_decode.sv wwk_edac_scrub.sv wwk_edac_rsp.sv wwk_edac_regs.sv wwk_edac.sv wwk_edac_ram.sv wwk_edac_check.sv wwk_edac_formal.sv
-wb1: read_slang -D FORMAL -D SYNTHESIS -D EDAC_FREE_RAM -G Tmr=0 -G Banks=1 -G BankWords=2 -G ScrubStarve=2 --top wwk_edac_formal wwk_pkg.sv wwk_hsiao_pkg.sv wwk_secded_pkg.sv wwk_edac_pkg.sv wwk_tmr_reg.sv wwk_parity_reg.sv wwk_apb_slave.sv wwk_edac_issue.sv wwk_edac_decode.sv wwk_edac_scrub.sv wwk_edac_rsp.sv wwk_edac_regs.sv wwk_edac.sv wwk_edac_ram.sv wwk_edac_check.sv wwk_edac_formal.sv
-wb2: read_slang -D FORMAL -D SYNTHESIS -D EDAC_FREE_RAM -G Tmr=0 -G Banks=2 -G BankWords=2 -G ScrubStarve=3 --top wwk_edac_formal wwk_pkg.sv wwk_hsiao_pkg.sv wwk_secded_pkg.sv wwk_edac_pkg.sv wwk_tmr_reg.sv wwk_parity_reg.sv wwk_apb_slave.sv wwk_edac_issue.sv wwk_edac_decode.sv wwk_edac_scrub.sv wwk_edac_rsp.sv wwk_edac_regs.sv wwk_edac.sv wwk_edac_ram.sv wwk_edac_check.sv wwk_edac_formal.sv
-bug: read_slang -D FORMAL -D SYNTHESIS -D EDAC_FREE_RAM -G Tmr=0 -G Banks=2 -G BankWords=2 -G ScrubStarve=2 --top wwk_edac_formal wwk_pkg.sv wwk_hsiao_pkg.sv wwk_secded_pkg.sv wwk_edac_pkg.sv wwk_tmr_reg.sv wwk_parity_reg.sv wwk_apb_slave.sv wwk_edac_issue.sv wwk_edac_decode.sv wwk_edac_scrub.sv wwk_edac_rsp.sv wwk_edac_regs.sv wwk_edac.sv wwk_edac_ram.sv wwk_edac_check.sv wwk_edac_formal.sv
-bugdata: read_slang -D FORMAL -D SYNTHESIS -D EDAC_NARROW=4 -G Tmr=0 -G Banks=1 -G BankWords=2 -G ScrubStarve=2 --top wwk_edac_formal wwk_pkg.sv wwk_hsiao_pkg.sv wwk_secded_pkg.sv wwk_edac_pkg.sv wwk_tmr_reg.sv wwk_parity_reg.sv wwk_apb_slave.sv wwk_edac_issue.sv wwk_edac_decode.sv wwk_edac_scrub.sv wwk_edac_rsp.sv wwk_edac_regs.sv wwk_edac.sv wwk_edac_ram.sv wwk_edac_check.sv wwk_edac_formal.sv
+data1: read_slang -D FORMAL -D SYNTHESIS -D EDAC_NARROW=4 -G Tmr=0 -G Banks=1 -G BankWords=2 -G ScrubStarve=2 --top wwk_edac_formal wwk_pkg.sv wwk_hsiao_pkg.sv wwk_secded_pkg.sv wwk_edac_pkg.sv wwk_tmr_reg.sv wwk_parity_reg.sv wwk_apb_slave.sv wwk_reg_disagree.sv wwk_reg_counters.sv wwk_reg_irq.sv wwk_edac_issue.sv wwk_edac_decode.sv wwk_edac_scrub.sv wwk_edac_rsp.sv wwk_edac_regs.sv wwk_edac.sv wwk_edac_ram.sv wwk_edac_check.sv wwk_edac_formal.sv
+data2: read_slang -D FORMAL -D SYNTHESIS -D EDAC_NARROW=4 -G Tmr=0 -G Banks=2 -G BankWords=2 -G ScrubStarve=2 --top wwk_edac_formal wwk_pkg.sv wwk_hsiao_pkg.sv wwk_secded_pkg.sv wwk_edac_pkg.sv wwk_tmr_reg.sv wwk_parity_reg.sv wwk_apb_slave.sv wwk_reg_disagree.sv wwk_reg_counters.sv wwk_reg_irq.sv wwk_edac_issue.sv wwk_edac_decode.sv wwk_edac_scrub.sv wwk_edac_rsp.sv wwk_edac_regs.sv wwk_edac.sv wwk_edac_ram.sv wwk_edac_check.sv wwk_edac_formal.sv
+order1: read_slang -D FORMAL -D SYNTHESIS -D EDAC_FREE_RAM -G Tmr=0 -G Banks=1 -G BankWords=2 -G ScrubStarve=2 --top wwk_edac_formal wwk_pkg.sv wwk_hsiao_pkg.sv wwk_secded_pkg.sv wwk_edac_pkg.sv wwk_tmr_reg.sv wwk_parity_reg.sv wwk_apb_slave.sv wwk_reg_disagree.sv wwk_reg_counters.sv wwk_reg_irq.sv wwk_edac_issue.sv wwk_edac_decode.sv wwk_edac_scrub.sv wwk_edac_rsp.sv wwk_edac_regs.sv wwk_edac.sv wwk_edac_ram.sv wwk_edac_check.sv wwk_edac_formal.sv
+order2: read_slang -D FORMAL -D SYNTHESIS -D EDAC_FREE_RAM -G Tmr=0 -G Banks=2 -G BankWords=2 -G ScrubStarve=3 --top wwk_edac_formal wwk_pkg.sv wwk_hsiao_pkg.sv wwk_secded_pkg.sv wwk_edac_pkg.sv wwk_tmr_reg.sv wwk_parity_reg.sv wwk_apb_slave.sv wwk_reg_disagree.sv wwk_reg_counters.sv wwk_reg_irq.sv wwk_edac_issue.sv wwk_edac_decode.sv wwk_edac_scrub.sv wwk_edac_rsp.sv wwk_edac_regs.sv wwk_edac.sv wwk_edac_ram.sv wwk_edac_check.sv wwk_edac_formal.sv
+wb1: read_slang -D FORMAL -D SYNTHESIS -D EDAC_FREE_RAM -G Tmr=0 -G Banks=1 -G BankWords=2 -G ScrubStarve=2 --top wwk_edac_formal wwk_pkg.sv wwk_hsiao_pkg.sv wwk_secded_pkg.sv wwk_edac_pkg.sv wwk_tmr_reg.sv wwk_parity_reg.sv wwk_apb_slave.sv wwk_reg_disagree.sv wwk_reg_counters.sv wwk_reg_irq.sv wwk_edac_issue.sv wwk_edac_decode.sv wwk_edac_scrub.sv wwk_edac_rsp.sv wwk_edac_regs.sv wwk_edac.sv wwk_edac_ram.sv wwk_edac_check.sv wwk_edac_formal.sv
+wb2: read_slang -D FORMAL -D SYNTHESIS -D EDAC_FREE_RAM -G Tmr=0 -G Banks=2 -G BankWords=2 -G ScrubStarve=3 --top wwk_edac_formal wwk_pkg.sv wwk_hsiao_pkg.sv wwk_secded_pkg.sv wwk_edac_pkg.sv wwk_tmr_reg.sv wwk_parity_reg.sv wwk_apb_slave.sv wwk_reg_disagree.sv wwk_reg_counters.sv wwk_reg_irq.sv wwk_edac_issue.sv wwk_edac_decode.sv wwk_edac_scrub.sv wwk_edac_rsp.sv wwk_edac_regs.sv wwk_edac.sv wwk_edac_ram.sv wwk_edac_check.sv wwk_edac_formal.sv
+bug: read_slang -D FORMAL -D SYNTHESIS -D EDAC_FREE_RAM -G Tmr=0 -G Banks=2 -G BankWords=2 -G ScrubStarve=2 --top wwk_edac_formal wwk_pkg.sv wwk_hsiao_pkg.sv wwk_secded_pkg.sv wwk_edac_pkg.sv wwk_tmr_reg.sv wwk_parity_reg.sv wwk_apb_slave.sv wwk_reg_disagree.sv wwk_reg_counters.sv wwk_reg_irq.sv wwk_edac_issue.sv wwk_edac_decode.sv wwk_edac_scrub.sv wwk_edac_rsp.sv wwk_edac_regs.sv wwk_edac.sv wwk_edac_ram.sv wwk_edac_check.sv wwk_edac_formal.sv
+bugdata: read_slang -D FORMAL -D SYNTHESIS -D EDAC_NARROW=4 -G Tmr=0 -G Banks=1 -G BankWords=2 -G ScrubStarve=2 --top wwk_edac_formal wwk_pkg.sv wwk_hsiao_pkg.sv wwk_secded_pkg.sv wwk_edac_pkg.sv wwk_tmr_reg.sv wwk_parity_reg.sv wwk_apb_slave.sv wwk_reg_disagree.sv wwk_reg_counters.sv wwk_reg_irq.sv wwk_edac_issue.sv wwk_edac_decode.sv wwk_edac_scrub.sv wwk_edac_rsp.sv wwk_edac_regs.sv wwk_edac.sv wwk_edac_ram.sv wwk_edac_check.sv wwk_edac_formal.sv
 code: prep -top wwk_edac_code_formal
 ~code: prep -top wwk_edac_formal
 bug: chformal -remove c:*read_as_written_p c:*no_excuse_p
@@ -63,6 +63,9 @@ wb2: chformal -remove c:*read_as_written_p c:*no_excuse_p c:*response_*
 ../../rtl/wwk_tmr_reg.sv
 ../../rtl/wwk_parity_reg.sv
 ../../rtl/wwk_apb_slave.sv
+../../rtl/wwk_reg_disagree.sv
+../../rtl/wwk_reg_counters.sv
+../../rtl/wwk_reg_irq.sv
 ../../rtl/wwk_edac_issue.sv
 ../../rtl/wwk_edac_decode.sv
 ../../rtl/wwk_edac_scrub.sv

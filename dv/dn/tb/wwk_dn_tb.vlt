@@ -14,7 +14,7 @@ public_flat_rw -module "wwk_dn_filter" -var "source_q"
 public_flat_rw -module "wwk_dn_filter" -var "sequence_q"
 
 // the saturation test preloads the counters through VPI
-public_flat_rw -module "wwk_dn_regs" -var "count_q"
+public_flat_rw -module "wwk_reg_counters" -var "count_q"
 
 // the upset tests stand the twin filter's checker down at their first flip
 public_flat_rw -module "wwk_dn_filter_check" -var "stand_down"

@@ -24,10 +24,10 @@ class CounterFlops:
 
     def __init__(self, dut):
         try:
-            self.handle = dut.u_dual_net.u_regs.count_q
+            self.handle = dut.u_dual_net.u_regs.u_counters.count_q
         except AttributeError as error:
-            raise AssertionError("the counter flops u_regs.count_q are not reachable through VPI "
-                                 "(for Verilator, public_flat_rw on count_q of wwk_dn_regs)") from error
+            raise AssertionError("the counter flops u_regs.u_counters.count_q are not reachable through VPI "
+                                 "(for Verilator, public_flat_rw on count_q of wwk_reg_counters)") from error
         self.width = len(self.handle)
         if self.width != COUNT_W * len(COUNTERS):
             raise AssertionError(f"count_q has {self.width} bits, expected {COUNT_W} for each of {len(COUNTERS)} counters")
