@@ -332,3 +332,80 @@ Every packet must arrive exactly once with its tag, and the counters of both int
 match the test's own count. Each run also checks that the copies kept the integrator rules.
 
 The protocol models in ``formal/murphi`` are run by ``make model``, outside CI.
+
+Payload EDAC controller
+-----------------------
+
+The EDAC controller (``wwk_edac``) has a testbench of its own in ``dv/edac``, built like the
+interface's. The transaction-level model (``dv/edac/model``) was written from the
+specification without reading the RTL. It keeps each word's data and its stored bits, so it
+knows the error class of every word from the check matrix of the design notes, and it follows
+the write-back, scrub, counter, log, interrupt, injection and init rules of the specification.
+The harness (``dv/edac/tb/wwk_edac_tb.sv``) builds the default configuration, and the defines
+``WWK_EDAC_BANKS`` and ``WWK_EDAC_BANK_WORDS`` build others. Tests flip bits of stored words
+through the RAM wrapper's model, and of held write data through the issue stage's code
+registers.
+
+The environment drives requests with random gaps, takes responses with random backpressure and
+runs APB through cocotbext-apb. It checks every response against the model in request order,
+and after every host write it reads the stored word and compares it with the model's encoding
+of the data, injected flips included. The checker of the EDAC proofs
+(``formal/edac/wwk_edac_check.sv``) is bound into every simulation. A cycle watchdog ends a run
+that stops making progress.
+
+Tests
+~~~~~
+
+================  ======================================================================
+Module            Checks
+================  ======================================================================
+test_random       random reads and full and partial writes over all banks, runs on a few
+                  hot words, request and response backpressure, scrubber on
+test_perf         one access a cycle on every bank and across banks, read latency 3,
+                  partial writes one every two cycles in a bank and two every three
+                  alternating, reads behind a partial write, the response buffer under
+                  backpressure, the wait bound of an oldest request, init time after reset
+                  and after a software start, write-back and scrub starvation under
+                  full-rate partial writes, the cost of a starving write-back
+test_regs         reset values and map, byte lanes, counters saturating and clear meeting
+                  an event, APB racing host traffic, injection and partial-write errors
+test_reset        reset alone in mid-traffic, a host request and an APB access in the
+                  first cycle after reset, a random start state, reset while idle, in
+                  mid-traffic, during the sweep and during a drain, init start in
+                  mid-traffic
+test_scrub        sweeps and SWEEPS, SCRUB_PERIOD written mid-sweep, period 0, SCRUB_EN,
+                  SCRUB_POSITION kept
+test_errors       every row of the error table with counters, log and interrupt, the
+                  all-zero and all-ones raw words (ED-2), single and double flips under
+                  traffic
+test_held         flips of held write data of full and partial writes in the input
+                  register and in decode (ED-1)
+test_init         init start with a write-back waiting (ED-3), with partial writes and
+                  scrub reads in flight
+test_inject       injection across banks with partial and full writes in flight (ED-5),
+                  arm and a write in one cycle, a failed partial write and a write-back
+test_upsets       one flip of a random replica of every TMR register and of every parity
+                  register under traffic
+test_writeback    a partial write, a full write and a read meeting a waiting write-back
+test_counters     every counter saturating after a preload, with real events
+test_murphi       one test per counterexample of the protocol model
+================  ======================================================================
+
+The same tests run on Verilator (``make test-edac-verilator``, part of ``make coverage``), which
+requires 90 % of the lines and branches of the EDAC's files and the 39 cover points of
+``dv/edac/tb/wwk_edac_cover.sv``. Every waived point is listed with its reason in
+``dv/edac/coverage_waivers.txt``. The points are observed at the ports and registers: each
+row of the error table by source, write-backs cancelled and skipped, starvation taken by a
+write-back and by the scrubber, a request meeting a reserved slot, init with a write-back
+waiting, injection on a full and on a partial write, four reset cases and every counter
+saturating.
+
+Known limits
+~~~~~~~~~~~~
+
+* The model does not predict when the scrubber reads. Tests that flip bits keep the scrubber
+  off or report the scrub reads they see, and SCRUB_POSITION and SWEEPS are checked against
+  bounds.
+* The model takes the decode cycle of a response as the edge before the response shows, which
+  is exact only while the host takes every response at once.
+* The one-bank and four-bank builds run by hand, not in CI.

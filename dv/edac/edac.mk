@@ -34,7 +34,7 @@ edac_env = PYTHONPATH=$(EDAC_ROOT)/$(EDAC_DIR)/env:$(EDAC_ROOT)/$(EDAC_DIR)/mode
 
 # VERILATOR
 # The controller's own units and the shared wrappers it instantiates are measured.
-EDAC_COVERED := 'wwk_edac*' wwk_apb_slave.sv wwk_tmr_reg.sv wwk_parity_reg.sv wwk_sram_sp.sv
+EDAC_COVERED := 'wwk_edac*' wwk_apb_slave.sv wwk_tmr_reg.sv wwk_parity_reg.sv wwk_sram_sp.sv 'wwk_reg_*'
 EDAC_VLT_DIR := $(EDAC_BUILD)/verilator
 EDAC_VLT_CONFIG := $(EDAC_DIR)/tb/wwk_edac_tb.vlt
 EDAC_VLT_FLAGS := --cc --exe --vpi --prefix Vtop -o Vtop --top-module $(EDAC_TOP) \

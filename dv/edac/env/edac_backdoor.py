@@ -83,16 +83,16 @@ class Memory:
 
 
 class CounterFlops:
-    """The counters of the register unit (u_regs.count_q), one 16-bit slot each in address order
+    """The counters of the register unit (u_regs.u_counters.count_q), one 16-bit slot each in address order
     from SWEEPS. The build without TMR may leave out the DISAGREE slots at the top."""
 
     def __init__(self, env):
         self.env = env
         try:
-            self.handle = env.dut.u_edac.u_regs.count_q
+            self.handle = env.dut.u_edac.u_regs.u_counters.count_q
         except AttributeError:
-            raise AssertionError("the counter flops u_edac.u_regs.count_q are not reachable through VPI "
-                                 "(for Verilator, public_flat_rw on count_q of wwk_edac_regs)") from None
+            raise AssertionError("the counter flops u_edac.u_regs.u_counters.count_q are not reachable through VPI "
+                                 "(for Verilator, public_flat_rw on count_q of wwk_reg_counters)") from None
         self.width = len(self.handle)
         allowed = [COUNT_BITS * len(COUNTERS)]
         if not env.config.tmr:

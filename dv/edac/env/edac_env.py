@@ -4,7 +4,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, Event, FallingEdge, Timer
+from cocotb.triggers import ClockCycles, Event, FallingEdge, ReadOnly, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 
 from apb_watch import reset_apb_host
@@ -20,6 +20,7 @@ CLOCK_PERIOD_PS = 2500
 RESET_CYCLES = 4
 OUTPUTS_IN_RESET = ("req_ready", "rsp_valid", "apb_pready", "irq")
 REQ_INPUTS = ("req_write", "req_addr", "req_wdata", "req_strb", "req_valid")
+PUSH_BITS = 35  # rsp_push_t: valid, rdata, corrected, error
 
 
 def build_config():
@@ -62,10 +63,12 @@ class EdacEnv:
     inputs for edge e + 1, so every transfer is known at the falling edge before its edge. In
     one edge the model takes, in this order: decodes seen at the edge before, the response
     taken, the request taken, the APB transfer performed (a register write or the sampling of
-    a read). The decode edge of a response is taken to be the last edge before it first shows
-    at the head of the response buffer, which is exact while the host takes every response at
-    once. An APB read samples the register before the transfers of its edge, and an APB write
-    acts after them.
+    a read). The decode edge of every response is read from the controller's push into its
+    response buffer, which is high in the decode cycle, and a push in the cycle after a decode
+    shows that the next request issued in that decode cycle. The write-back rules are so judged
+    at their exact edges, also while responses wait. Decodes and issues are applied before the
+    scheduled actions and watchers of their falling edge. An APB read samples the register
+    before the transfers of its edge, and an APB write acts after them.
 
     Attributes the tests use: `model` (EdacModel), `config`, `rng`, `edge`, `memory` (backdoor),
     `host` (RequestDriver, `gap`), `sink` (ResponseSink, `ready_prob`), `expects` (every
@@ -107,6 +110,7 @@ class EdacEnv:
         self.check_irq_pin = True
         self.watchers = []        # called with the edge at every falling edge, before the loop's work
         self.wb_clean = {}        # bank: stored bits of the word its write-back register repairs
+        self.pushes = {}          # decode edge: response pushed into the buffer at that edge
         self.write_checks = []    # host writes whose stored word the backdoor has not shown yet
         self.check_writes = True
         self.writes_checked = 0
@@ -151,6 +155,7 @@ class EdacEnv:
         self.reset_left = reset_cycles
         self.reset_done.clear()
         cocotb.start_soon(self.run())
+        cocotb.start_soon(self._sample_pushes())
         cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start(start_high=False))
         await self.reset_done.wait()
         if wait_init:
@@ -184,6 +189,7 @@ class EdacEnv:
         self.host.reset(keep_queue=self.keep_host_queue)
         self.model.reset()
         self.rsp_offered = None
+        self.pushes.clear()
         self.irq_model = None
         self.wb_clean.clear()
         self.write_checks.clear()
@@ -240,6 +246,9 @@ class EdacEnv:
             self.edge += 1
             if self.edge > self.watchdog:
                 raise AssertionError(f"watchdog: test still running after {self.watchdog} cycles")
+            if not self.reset_left and not self.in_reset:
+                self._watch_writebacks(self.edge)
+                self._decodes(self.edge)
             actions = self.events.pop(self.edge, None)
             if actions:
                 for action in actions:
@@ -247,12 +256,43 @@ class EdacEnv:
             for watcher in list(self.watchers):
                 watcher(self.edge)
             if not self.reset_left and not self.in_reset:
-                self._watch_writebacks(self.edge)
                 self._watch_writes(self.edge)
             if self.reset_left:
                 self._reset_cycle()
                 continue
             self._step()
+
+    async def _sample_pushes(self):
+        """The push into the response buffer, sampled once the falling edge's deposits have
+        settled, so that a watcher's upset of the word in decode shows in it."""
+        while True:
+            await FallingEdge(self.dut.clk)
+            await ReadOnly()
+            if self.reset_left or self.in_reset:
+                self.pushes.clear()
+                continue
+            push = self._push()
+            if push is not None:
+                self.pushes[self.edge + 1] = push
+
+    def _decodes(self, edge):
+        """The decode that ended at `edge`, and the issue of the next request in the same cycle,
+        which a push in the cycle after `edge` shows."""
+        model = self.model
+        following = self._push() is not None
+        pushed = self.pushes.pop(edge, None)
+        if pushed is not None:
+            expect = model.next_unseen()
+            if expect is None:
+                self.fail(f"response {pushed} decoded with no request outstanding")
+            problem = model.seen(expect, edge, pushed, following=following)
+            if problem:
+                self.fail(problem)
+        if following:
+            expect = model.next_unseen()
+            if expect is None:
+                self.fail("a request issued with none outstanding")
+            model.issued(expect, edge)
 
     def _step(self):
         edge = self.edge
@@ -276,28 +316,24 @@ class EdacEnv:
                 and model.init_end not in self.init_ends and edge >= model.init_end:
             self.init_ends.append(model.init_end)
 
-        # DECODES SEEN
+        # RESPONSE OFFERED
         if rsp_valid:
             rsp = self._response()
             if self.rsp_offered is not None and self.rsp_offered[0] != rsp:
                 self.fail(f"response changed from {self.rsp_offered[0]} to {rsp} while offered")
             if self.rsp_offered is None:
-                if self.rsp_takes and self.rsp_takes[-1] == edge:
-                    # decoded before this edge while an older response waited
-                    self.irq_unsure_until = edge + 3
                 self.rsp_offered = (rsp, edge)
-                expect = model.next_unseen()
-                if expect is None or expect is not model.queue[0]:
-                    self.fail(f"response {rsp} offered with no request outstanding")
-                problem = model.seen(expect, edge, rsp)
-                if problem:
-                    self.fail(problem)
+                expect = model.queue[0] if model.queue else None
+                if expect is None or expect.seen is None:
+                    self.fail(f"response {rsp} offered before its decode")
+                if not expect.matches(rsp):
+                    self.fail(f"{expect.request} decoded at edge {expect.seen}: offered {rsp}, expected {expect}")
         elif self.rsp_offered is not None:
             self.fail(f"rsp_valid fell with {self.rsp_offered[0]} not taken")
 
         # INTERRUPT
         # irq_o after this edge follows the model as it stood after the edge before.
-        if self.check_irq_pin and self.irq_model is not None and edge >= self.irq_unsure_until:
+        if self.check_irq_pin and self.irq_model is not None:
             got = self._read("irq")
             if got != self.irq_model:
                 self.fail(f"irq_o is {got}, the model had {int(self.irq_model)} after the edge before")
@@ -352,6 +388,8 @@ class EdacEnv:
         for bank, register in enumerate(self.model.wb):
             if register is None:
                 continue
+            if self.model.held_by_drain(edge):
+                continue
             if not register.observed:
                 clean = self.memory.codeword(register.addr)
                 if register.data is not None:
@@ -405,11 +443,24 @@ class EdacEnv:
         return "unknown" if value is None else f"{value:#012x}"
 
     irq_model = None
-    irq_unsure_until = 0
     _init_was_busy = False
 
     def _response(self):
         return Response(self._read("rsp_rdata"), self._read("rsp_corrected"), self._read("rsp_error"))
+
+    def _push(self):
+        """The response pushed into the buffer at the next edge, or None."""
+        handle = self.dut.u_edac.rsp_push
+        text = str(handle.value)
+        try:
+            value = int(text, 2)
+        except ValueError:
+            self.fail(f"{handle._path} is unknown ({text})")
+        if len(text) != PUSH_BITS:
+            raise AssertionError(f"{handle._path} has {len(text)} bits, expected {PUSH_BITS}")
+        if not value >> PUSH_BITS - 1:
+            return None
+        return Response(value >> 2 & DATA_MASK, value >> 1 & 1, value & 1)
 
     def _apb_setup(self, edge):
         """Check the access phase, and return the record of a transfer set up for edge + 1."""
@@ -470,8 +521,8 @@ class EdacEnv:
         """Queue a read of `addr`, which must hold a single-bit error, among back-to-back reads of
         other words of its bank, and `late` (a request to `addr`) `lead` cycles after it. Host
         requests go before a write-back that does not starve, so the write-back of `addr` still
-        waits when `late` issues, and the backdoor checks that. A host write is then told to the
-        model as a cancellation. Returns (read item, late item, edge at which `late` is taken)."""
+        waits when `late` issues, and the backdoor checks that. Returns (read item, late item,
+        edge at which `late` is taken)."""
         config = self.config
         if self.model.regs[CTRL] & (CTRL_WB_EN | CTRL_SCRUB_EN) != CTRL_WB_EN:
             raise ValueError("the write-back must be enabled and the scrubber stopped")
@@ -503,8 +554,6 @@ class EdacEnv:
             if self.memory.read(addr) == repaired:
                 self.fail(f"write-back of {addr:#06x} written by edge {taken}, while host reads of bank "
                           f"{bank} issued in every cycle")
-            if late.write:
-                self.model.writeback_cancelled()
 
         self.at(taken, check)
         return read, item, taken

@@ -196,9 +196,11 @@ class WriteBack:
     addr: int
     version: int
     loaded: int        # edge at which the register was loaded (decode edge, or the first edge it was seen)
-    state: str = "waiting"  # then "written", or "dropped" by a host write or an init start
+    state: str = "waiting"  # then "written", "cancelled", or "dropped" where written or cancelled is open
     observed: bool = False  # the testbench reports its write, so the bound does not write it
     data: int = None   # corrected data it writes, where the model knows the code
+    ended: int = None  # edge at which it was written or cancelled, where known
+    cancel_by: object = None  # Expect of a host write to the word, taken but not yet issued
 
 
 @dataclass
@@ -212,7 +214,9 @@ class Expect:
     events: list = field(default_factory=list)
     marked: bool = False
     version: int = 0
+    read_version: int = None        # version of the word as read, for reads and partial writes
     pending_wb: WriteBack = None    # the write-back the open corrected flag depends on
+    cancels: list = field(default_factory=list)  # write-backs this host write cancels as it issues
     seen: int = None                # edge of the decode, as the monitor saw it
     taken_rsp: int = None           # edge at which the host took the response
 
@@ -231,9 +235,12 @@ class EdacModel:
     Host requests are evaluated on the stored words in the order they are taken, which is the
     order they issue. Their effects on counters, the log, the interrupt and the write-back
     registers are applied later, at the decode edge the testbench reports through seen(). A
-    write-back is loaded at that edge and counts as written ScrubStarve + 3 cycles later at the
-    latest, and before then the model leaves open what depends on it (the corrected flag of a
-    read of the same word, and whether a host write or an init start dropped it).
+    write-back is loaded at that edge. A host write cancels it in the write's issue cycle, the
+    cycle before the write's decode. Where the testbench reports the write of a write-back
+    (observed), every write-back rule is judged at its edge. Otherwise the write-back counts as
+    written ScrubStarve + 3 cycles later at the latest, and before then the model leaves open
+    what depends on it (the corrected flag of a read of the same word, and whether a host write
+    or an init start dropped it).
 
     Stored words are judged by the design's check matrix, so any pattern of flips has an exact
     outcome. A model built with code=None judges by the number of flips instead and leaves three
@@ -261,6 +268,8 @@ class EdacModel:
         self.irq_status = 0
         self.log = 0
         self.wb = [None] * self.config.banks
+        self.recent = [[] for _ in range(self.config.banks)]
+        self.writers = {}      # (word, version): Expect of the host write that made that version
         self.either = 0        # write-backs written or cancelled, which of the two is open
         self.uncertain = []    # what the model assumed where the timing could go two ways
         self.queue = deque()
@@ -268,6 +277,8 @@ class EdacModel:
         self.init_busy = True
         self.init_end = None   # edge at which INIT_BUSY falls, once known
         self.sweep_pending = False
+        self.init_start = None  # edge of the software start whose drain has not ended
+        self.last_decode = None
 
     def _clear_memory(self):
         for word in self.memory.values():
@@ -286,6 +297,7 @@ class EdacModel:
         """The init sweep wrote its last word at `edge`."""
         if not self.init_busy:
             raise ModelError(f"edge {edge}: init sweep ended, but none was running")
+        self._drain_end()
         self.init_busy = False
         self.init_end = edge
         self.sweep_pending = False
@@ -297,46 +309,99 @@ class EdacModel:
         self.init_busy = True
         self.init_end = None
         self.sweep_pending = True
+        self.init_start = edge
         if edge is not None:
             self.advance(edge)
+
+    def _drain_end(self):
+        """Edge d + 1: every write-back register emptied and counted, then the sweep's words."""
+        if not self.sweep_pending:
+            return
         for bank, register in enumerate(self.wb):
-            if register is not None:
-                self.either += 1
-                register.state = "dropped"
-                self.wb[bank] = None
+            if register is None:
+                continue
+            if register.observed:
+                self.count(WB_CANCELLED)
+            else:
+                self.either += 1  # it may have been written before the start
+            register.state = "cancelled" if register.observed else "dropped"
+            self.wb[bank] = None
+        self.init_start = None
         self._clear_memory()
 
+    def _drain_open(self):
+        return self.sweep_pending and self.init_start is not None and any(self.wb_waiting())
+
+    def held_by_drain(self, edge):
+        """Write-backs wait for the drain's end: none is written after the start's setup cycle."""
+        return self.sweep_pending and self.init_start is not None and edge > self.init_start
+
     def advance(self, edge):
-        """Move the model to `edge`: write-backs past their bound are written, the reset sweep ends."""
+        """Move the model to `edge`: write-backs past their bound are written, the drain and the
+        reset sweep end."""
+        if self.sweep_pending and self.init_start is not None and not any(item.seen is None for item in self.queue) \
+                and edge >= max(self.init_start, self.last_decode or 0) + 2:
+            self._drain_end()
         if self.init_busy and not self.sweep_pending and self.init_end is not None and edge >= self.init_end:
             self.init_done(self.init_end)
         for bank, register in enumerate(self.wb):
-            if register is not None and not register.observed and edge > register.loaded + self.config.wb_bound:
-                self._wb_written(bank)
+            if register is None or register.observed or edge <= register.loaded + self.config.wb_bound:
+                continue
+            if self.sweep_pending and self.init_start is not None \
+                    and register.loaded + self.config.wb_bound >= self.init_start:
+                continue
+            self._wb_written(bank)
 
     def writeback_written(self, bank, edge):
         """The testbench saw the write-back register of `bank` written at `edge`."""
         register = self.wb[bank]
         if register is None:
             raise ModelError(f"edge {edge}: a write-back written in bank {bank}, where the model holds none")
-        self._wb_written(bank)
+        if self.held_by_drain(edge):
+            raise ModelError(f"edge {edge}: write-back of {register.addr:#06x} written after the init start at "
+                             f"edge {self.init_start}")
+        self._wb_written(bank, edge)
 
     def overdue(self, edge):
         """Observed write-backs still waiting past their bound at `edge`."""
         return [register for register in self.wb if register is not None and register.observed
                 and edge > register.loaded + self.config.wb_bound and not self.sweep_pending]
 
-    def _wb_written(self, bank):
+    def _wb_written(self, bank, edge=None):
         register = self.wb[bank]
         word = self.word(register.addr)
         if word.version != register.version:
-            raise ModelError(f"write-back of {register.addr:#06x} outlived a newer write")
-        if register.data is not None:
-            word.data = register.data
-        word.flips = 0
+            # the host write that takes the word over was taken but has not issued
+            if register.cancel_by is None:
+                raise ModelError(f"write-back of {register.addr:#06x} outlived a newer write")
+            register.cancel_by.cancels.remove(register)
+        else:
+            if register.data is not None:
+                word.data = register.data
+            word.flips = 0
         self.count(WB_WRITTEN)
         register.state = "written"
+        register.ended = edge
         self.wb[bank] = None
+
+    def _wb_cancelled(self, register, edge):
+        """A host write issued in the cycle that ends at `edge` while `register` waited."""
+        bank = self.config.bank(register.addr)
+        if self.wb[bank] is register:
+            self.wb[bank] = None
+        if register.cancel_by is not None and register in register.cancel_by.cancels:
+            register.cancel_by.cancels.remove(register)
+        register.ended = edge
+        if register.observed:
+            register.state = "cancelled"
+            self.count(WB_CANCELLED)
+        else:
+            register.state = "dropped"  # it may have been written before
+            self.either += 1
+
+    def _load(self, bank, register):
+        self.wb[bank] = register
+        self.recent[bank] = self.recent[bank][-3:] + [register]
 
     def settle(self, edge):
         """Every waiting write-back that the testbench does not observe has been written by now
@@ -406,12 +471,11 @@ class EdacModel:
                       and any(event[0] == "corrected" for event in item.events) for item in self.queue)
 
         if request.kind == "write":
-            self._host_write(request.addr, request.wdata, mask, waiting, edge)
-            expect.version = word.version
+            self._host_write(expect, request.addr, request.wdata, mask, waiting)
             return expect
 
         data, state = self.state(request.addr)
-        expect.version = word.version
+        expect.version = expect.read_version = word.version
         if request.kind == "read":
             if state == CLEAN:
                 expect.rdata = data
@@ -437,40 +501,78 @@ class EdacModel:
             expect.events = [("partial corrected",)]
         lanes = strobe_mask(request.strb)
         merged = data & ~lanes | request.wdata & lanes
-        self._host_write(request.addr, merged, mask, waiting, edge)
-        expect.version = word.version
+        self._host_write(expect, request.addr, merged, mask, waiting)
         return expect
 
-    def _host_write(self, addr, data, mask, waiting, edge):
+    def _host_write(self, expect, addr, data, mask, waiting):
+        """The new word of a host write. A waiting write-back of the word is cancelled when the
+        write issues, which the model learns at the write's decode."""
         word = self.word(addr)
-        if waiting is not None:
-            self.either += 1
-            waiting.state = "dropped"
-            self.wb[self.config.bank(addr)] = None
+        if waiting is not None and waiting.cancel_by is None:
+            waiting.cancel_by = expect
+            expect.cancels.append(waiting)
         word.data = data & DATA_MASK
         word.flips = mask
         word.version += 1
+        expect.version = word.version
+        self.writers[addr, word.version] = expect
 
-    def seen(self, expect, edge, rsp):
-        """The response of `expect`, decoded at `edge`. Returns a text for a mismatch, else None."""
+    def _following(self, expect, edge, following):
+        """The request after `expect` in order, and whether it issues in the decode cycle of
+        `expect` that ends at `edge`. `following` is what the testbench saw (its decode at edge +
+        1), None to take the request as issuing at the first edge its take allows."""
+        items = list(self.queue)
+        index = next((index for index, item in enumerate(items) if item is expect), None)
+        after = items[index + 1] if index is not None and index + 1 < len(items) else None
+        if after is None:
+            return None, False
+        if following is None:
+            following = after.taken + 1 <= edge
+        return after, bool(following)
+
+    def _repeat_of(self, expect, edge):
+        """The write-back of the word of `expect` that had not ended when the word was read, loaded
+        before the decode at `edge`, or None."""
+        addr = expect.request.addr
+        for register in reversed(self.recent[self.config.bank(addr)]):
+            if register.addr != addr or register.version != expect.read_version or register.loaded >= edge:
+                continue
+            if register.ended is not None and register.ended < expect.taken:
+                continue
+            return register
+        return expect.pending_wb
+
+    def issued(self, expect, edge):
+        """`expect` issued in the cycle that ends at `edge`. A host write cancels the write-backs of
+        its word that still wait."""
+        self.advance(edge)
+        for waiting in list(expect.cancels):
+            self._wb_cancelled(waiting, edge)
+
+    def seen(self, expect, edge, rsp, following=None):
+        """The response of `expect`, decoded at `edge`, with `following` as in _following().
+        Returns a text for a mismatch, else None."""
         if not any(item is expect for item in self.queue):
             raise ValueError("response of a request the model does not hold")
         expect.seen = edge
+        self.last_decode = edge
         self.advance(edge)
 
         # A read of a word whose write-back waits tells by its corrected flag whether the
         # write-back was written before it.
-        bank = self.config.bank(expect.request.addr) if expect.request.addr < self.config.words else 0
-        register = expect.pending_wb
-        if register is None and self.wb[bank] is not None and self.wb[bank].addr == expect.request.addr:
-            register = self.wb[bank]
+        register = self._repeat_of(expect, edge) if expect.request.addr < self.config.words else None
         if expect.corrected is None and register is None:
             expect.corrected = 1
         if expect.corrected is None:
-            if register.state == "written":
+            if register.state == "written" and register.ended is not None:
+                # the read reads the word one edge before its decode
+                expect.corrected = int(register.ended >= edge)
+            elif register.state == "written":
                 expect.corrected = 0
-            elif register.state == "waiting" and rsp.corrected == 0:
-                self._wb_written(bank)
+            elif register.state in ("waiting", "cancelled") and (register.observed or rsp.corrected):
+                expect.corrected = 1
+            elif register.state == "waiting":
+                self._wb_written(self.config.bank(register.addr))
                 expect.corrected = 0
             elif register.state == "dropped" and rsp.corrected == 0 and self.either:
                 self.either -= 1
@@ -482,11 +584,15 @@ class EdacModel:
         if not expect.matches(rsp):
             return f"{expect.request} taken at edge {expect.taken}: got {rsp}, expected {expect}"
 
+        # issued one edge before its decode, where the testbench did not report it
+        for waiting in list(expect.cancels):
+            self._wb_cancelled(waiting, edge - 1)
+
         for event in expect.events:
-            self._event(event, expect, edge)
+            self._event(event, expect, edge, register, following)
         return None
 
-    def _event(self, event, expect, edge):
+    def _event(self, event, expect, edge, register, following):
         kind = event[0]
         if kind == "partial corrected":
             if expect.corrected:
@@ -499,33 +605,42 @@ class EdacModel:
             self.set_log(addr)
             self.irq_status |= 1 << IRQ_CORRECTED
             if self.regs[CTRL] & CTRL_WB_EN:
-                self._load_wb(addr, expect.version, edge)
+                if register is not None:
+                    return  # the same word as the write-back waiting as the decode cycle starts
+                after, issues = self._following(expect, edge, following)
+                self._load_wb(addr, expect.read_version, edge, after if issues else None, expect.rdata)
         elif kind == "uncorrectable":
             self.count(UNCORRECTABLE)
             self.set_log(event[1] | LOG_DOUBLE | event[2])
             self.irq_status |= 1 << IRQ_UNCORRECTABLE
 
-    def _load_wb(self, addr, version, edge):
+    def _load_wb(self, addr, version, edge, issuing=None, data=None):
+        """A correction of `addr` to `data` as read at `version`, decoded at `edge`, with `issuing`
+        the request that issues in the decode cycle, if any."""
         bank = self.config.bank(addr)
         word = self.word(addr)
-        if self.sweep_pending or self.init_busy:
-            self.count(WB_CANCELLED)
-            return
-        if word.version != version:
-            # a newer host write issued after the read, before or after the write-back
-            self.either += 1
-            return
         register = self.wb[bank]
-        if register is None:
-            data = self.state(addr)[0] if self.code is not None else None
-            self.wb[bank] = WriteBack(addr, version, edge, data=data)
-        elif register.addr == addr:
-            pass
-        else:
-            if edge <= register.loaded + self.config.wb_bound:
+        if register is not None and register.addr == addr and register.version == version:
+            return
+        if register is not None and register.cancel_by is not None and register.cancel_by is issuing:
+            self._wb_cancelled(register, edge)
+            register = None
+        if register is not None:
+            if not register.observed and edge <= register.loaded + self.config.wb_bound:
                 self.uncertain.append(f"edge {edge}: correction of {addr:#06x} met the write-back of "
                                       f"{register.addr:#06x} loaded at {register.loaded}, taken as skipped")
             self.count(WB_SKIPPED)
+            return
+        loaded = WriteBack(addr, version, edge, data=data if self.code is not None else None)
+        if word.version != version:
+            writer = self.writers.get((addr, version + 1))
+            if writer is None or writer is issuing:
+                self.count(WB_CANCELLED)
+                loaded.state, loaded.ended = "cancelled", edge
+                return
+            loaded.cancel_by = writer
+            writer.cancels.append(loaded)
+        self._load(bank, loaded)
 
     def scrub_read(self, addr, edge):
         """Effect of a scrub read of `addr` decoded at `edge`."""
@@ -533,7 +648,7 @@ class EdacModel:
         _, state = self.state(addr)
         if state == SINGLE:
             self.count(CORRECTED_SCRUB)
-            self._load_wb(addr, self.word(addr).version, edge)
+            self._load_wb(addr, self.word(addr).version, edge, data=self.state(addr)[0])
         elif state == DOUBLE:
             self.count(UNCORRECTABLE)
             self.set_log(addr | LOG_DOUBLE | LOG_SCRUB)
@@ -573,14 +688,6 @@ class EdacModel:
         """A clear of counter `addr` performed in the cycle of `events` of its events. The clear goes
         first, so the counter holds the events."""
         self.counters[addr] = min(events, COUNT_MAX)
-
-    def writeback_cancelled(self):
-        """The testbench saw that a write-back left open between written and cancelled was still
-        waiting when the host write to its word issued."""
-        if not self.either:
-            raise ModelError("no write-back is open between written and cancelled")
-        self.either -= 1
-        self.count(WB_CANCELLED)
 
     def register_upset(self, addr):
         """A failed parity check of CTRL or SCRUB_PERIOD: counted, and the reset value reloaded."""
@@ -637,6 +744,8 @@ class EdacModel:
                 return 0, False
             if addr in (WB_WRITTEN, WB_CANCELLED) and self.either:
                 return None, False
+            if addr == WB_CANCELLED and self._drain_open():
+                return None, False
             return self.counters[addr], False
         return self.regs[addr], False
 
@@ -655,6 +764,13 @@ class EdacModel:
             for bank in range(4):
                 if waiting >> bank & 1 and (bank >= self.config.banks or self.wb[bank] is None):
                     return f"STATUS shows a write-back waiting in bank {bank}, the model has none"
+            return None
+        if addr == WB_CANCELLED and self._drain_open():
+            # the registers are emptied at edge d + 1, which the model places at a later edge
+            low = self.counters[addr]
+            high = low + self.either + sum(register is not None for register in self.wb)
+            if not low <= got <= high:
+                return f"{name} reads {got} in the init drain, the model has {low} to {high}"
             return None
         if addr in (WB_WRITTEN, WB_CANCELLED):
             low = self.counters[addr]

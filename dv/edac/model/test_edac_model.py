@@ -323,7 +323,7 @@ def test_init_start_clears_memory_and_cancels_write_backs():
     model.flip(4, 1)
     run(model, Request(False, 4), 110)
     model.reg_write(CTRL, CTRL_INIT_START | 0x3, edge=113)
-    assert model.reg_read(STATUS)[0] & 1
+    assert model.reg_check(STATUS, 0x13) is None
     assert model.reg_read(CTRL)[0] == 0x3
     model.init_done(200)
     assert model.irq_status >> IRQ_INIT_DONE & 1
@@ -395,18 +395,6 @@ def test_upset_counts():
     assert plain.reg_read(0x060)[0] == 0
 
 
-def test_write_back_seen_cancelled():
-    model = ready_model()
-    model.flip(0, 1)
-    run(model, Request(False, 0), 100)
-    run(model, Request(True, 0, 1), 104)
-    model.writeback_cancelled()
-    assert model.reg_read(WB_CANCELLED)[0] == 1
-    assert model.reg_read(WB_WRITTEN)[0] == 0
-    with pytest.raises(AssertionError):
-        model.writeback_cancelled()
-
-
 def test_preload_saturates_and_clear_met():
     model = ready_model()
     model.preload(CORRECTED_HOST, COUNT_MAX - 1)
@@ -429,3 +417,143 @@ def test_register_upset_reloads_the_reset_value():
     assert model.reg_read(0x05C)[0] == 2
     with pytest.raises(ValueError):
         model.register_upset(IRQ_ENABLE)
+
+
+# WRITE-BACK RULES IN THE DECODE CYCLE
+# The testbench reports the write of every write-back, which these tests do by hand.
+
+def observed(model):
+    for register in model.wb:
+        if register is not None:
+            register.observed = True
+    return model
+
+
+def corrected_word(model, addr, edge):
+    """A single-bit error in `addr`, read and decoded at `edge` + 2, its write-back loaded."""
+    model.flip(addr, 1 << 4)
+    run(model, Request(False, addr), edge)
+    return observed(model)
+
+
+def test_repeat_dropped_when_its_write_back_is_cancelled_in_the_decode_cycle():
+    model = ready_model()
+    corrected_word(model, 0, 100)
+    read = model.take(Request(False, 0), 110)
+    write = model.take(Request(True, 0, 7), 111)
+    model.issued(read, 111)
+    assert model.seen(read, 112, Response(0, 1, 0), following=True) is None
+    model.issued(write, 112)
+    assert model.seen(write, 113, Response(0, 0, 0)) is None
+    assert (model.counters[WB_WRITTEN], model.counters[WB_CANCELLED], model.counters[WB_SKIPPED]) == (0, 1, 0)
+    assert model.counters[CORRECTED_HOST] == 2
+    assert model.reg_read(WB_CANCELLED)[0] == 1
+
+
+def test_repeat_dropped_when_its_write_back_is_written_in_the_decode_cycle():
+    model = ready_model()
+    model.flip(0, 1 << 4)
+    first = model.take(Request(False, 0), 100)
+    second = model.take(Request(False, 0), 101)
+    assert model.seen(first, 102, Response(0, 1, 0), following=True) is None
+    observed(model).writeback_written(0, 103)
+    assert second.corrected is None
+    assert model.seen(second, 103, Response(0, 1, 0)) is None
+    assert second.corrected == 1
+    assert model.wb_waiting() == [False, False]
+    model.settle(103)
+    assert model.reg_read(WB_WRITTEN)[0] == 1
+    assert model.counters[CORRECTED_HOST] == 2
+
+
+def test_read_after_the_write_back_is_written_is_clean():
+    model = ready_model()
+    corrected_word(model, 0, 100)
+    read = model.take(Request(False, 0), 103)
+    model.writeback_written(0, 103)
+    assert model.seen(read, 105, Response(0, 1, 0)) is not None
+    assert read.corrected == 0
+    assert model.counters[CORRECTED_HOST] == 1
+
+
+def test_correction_skipped_while_the_register_is_cancelled_later():
+    model = ready_model()
+    corrected_word(model, 0, 100)
+    model.flip(2, 1 << 6)
+    read = model.take(Request(False, 2), 110)
+    write = model.take(Request(True, 0, 5), 111)
+    assert model.seen(read, 112, Response(0, 1, 0), following=False) is None
+    assert model.counters[WB_SKIPPED] == 1
+    model.issued(write, 113)
+    assert model.counters[WB_CANCELLED] == 1
+    assert model.wb_waiting() == [False, False]
+
+
+def test_correction_loaded_where_the_register_is_cancelled_in_the_decode_cycle():
+    model = ready_model()
+    corrected_word(model, 0, 100)
+    model.flip(2, 1 << 6)
+    read = model.take(Request(False, 2), 110)
+    write = model.take(Request(True, 0, 5), 111)
+    assert model.seen(read, 112, Response(0, 1, 0), following=True) is None
+    model.issued(write, 112)
+    assert (model.counters[WB_SKIPPED], model.counters[WB_CANCELLED]) == (0, 1)
+    assert model.wb[0].addr == 2
+
+
+def test_host_write_in_the_decode_cycle_cancels_the_correction():
+    model = ready_model()
+    model.flip(0, 1 << 4)
+    read = model.take(Request(False, 0), 100)
+    write = model.take(Request(True, 0, 3), 101)
+    assert model.seen(read, 102, Response(0, 1, 0), following=True) is None
+    assert model.counters[WB_CANCELLED] == 1
+    assert model.wb_waiting() == [False, False]
+
+
+def test_host_write_after_the_decode_cycle_resolves_the_loaded_write_back():
+    model = ready_model()
+    model.flip(0, 1 << 4)
+    read = model.take(Request(False, 0), 100)
+    model.take(Request(False, 2), 101)
+    write = model.take(Request(True, 0, 3), 102)
+    assert model.seen(read, 102, Response(0, 1, 0), following=True) is None
+    observed(model).writeback_written(0, 104)
+    model.issued(write, 105)
+    assert (model.counters[WB_WRITTEN], model.counters[WB_CANCELLED]) == (1, 0)
+    assert model.word(0).data == 3
+
+
+def test_partial_write_cancels_and_loads_nothing():
+    model = ready_model()
+    corrected_word(model, 0, 100)
+    partial = model.take(Request(True, 0, 0xAB, strb=1), 110)
+    model.issued(partial, 111)
+    assert model.seen(partial, 112, Response(0, 1, 0)) is None
+    assert partial.corrected == 1
+    assert model.counters[WB_CANCELLED] == 1
+    assert model.wb_waiting() == [False, False]
+
+
+def test_corrections_in_the_init_drain_follow_the_usual_rules():
+    model = ready_model()
+    corrected_word(model, 0, 100)
+    model.flip(2, 1 << 6)
+    model.flip(1, 1 << 6)
+    other_word = model.take(Request(False, 2), 110)
+    other_bank = model.take(Request(False, 1), 111)
+    model.reg_write(CTRL, CTRL_INIT_START | 0x3, edge=111)
+    assert model.seen(other_word, 112, Response(0, 1, 0)) is None
+    assert model.seen(other_bank, 113, Response(0, 1, 0)) is None
+    assert model.counters[WB_SKIPPED] == 1
+    assert observed(model).wb_waiting() == [True, True]
+    assert model.reg_check(WB_CANCELLED, 0) is None
+    with pytest.raises(AssertionError):
+        model.writeback_written(0, 114)
+    model.advance(115)
+    assert model.counters[WB_CANCELLED] == 2
+    assert model.wb_waiting() == [False, False]
+    model.init_done(115 + model.config.bank_words)
+    for edge in (3000, 3001):
+        assert model.respond(Response(0, 1, 0), edge)[1] is None
+    assert run(model, Request(False, 2), 3002).rdata == 0

@@ -1,12 +1,14 @@
 import cocotb
 
 from edac_backdoor import CounterFlops
+from edac_code import CODE_BITS
 from edac_env import EdacEnv
 from edac_model import (
     BUILD, BUILD_TMR, COUNT_MAX, CORRECTED_HOST, CORRECTED_SCRUB, CTRL, CTRL_SCRUB_EN, CTRL_WB_EN, DISAGREE,
     PARITY_ERRORS, REGISTER_NAMES, SCRUB_PERIOD, SCRUB_POSITION, SWEEPS, WB_CANCELLED, WB_WRITTEN, Request,
 )
 from edac_upsets import protected_registers
+from test_held import DECODE_CODE, issue_flop, read_flop, remember, tell_model
 
 NEAR_FULL = COUNT_MAX - 1  # two events saturate a counter preloaded here
 MARK = 0x1000
@@ -74,6 +76,36 @@ async def upset_rounds(env, addr, upset, count_delay):
         clear_round(env, addr, edge + count_delay, clear)
         await env.until_edge(edge + 6)
         await expect_count(env, addr, want)
+
+
+async def held_data_errors(env, count):
+    """`count` partial writes, each with one flip of a strobed data bit in its held code while it
+    is in decode, so each counts once in PARITY_ERRORS."""
+    handle = issue_flop(env, DECODE_CODE, CODE_BITS)
+    config = env.config
+    for index in range(count):
+        addr = config.address(0, 60 + index)
+        env.send(Request(True, addr, env.rng.getrandbits(32)))
+        await env.drain()
+        wdata = env.rng.getrandbits(32)
+        code = env.model.encode(wdata)
+        mask = 1 << env.rng.randrange(8)
+        item = env.send(Request(True, addr, wdata, 0b0001))
+        remember(env, item)
+        state = {"done": False}
+
+        def watch(edge, item=item, code=code, mask=mask, state=state):
+            # the flop holds X until the first partial write reaches decode
+            if state["done"] or item.expect is None or not handle.value.is_resolvable or read_flop(handle) != code:
+                return
+            handle.value = code ^ mask
+            tell_model(env, item, mask)
+            state["done"] = True
+
+        env.watchers.append(watch)
+        await env.drain()
+        env.watchers.remove(watch)
+        assert state["done"], f"the partial write to {addr:#06x} never showed its held code in decode"
 
 
 @cocotb.test()
@@ -147,8 +179,10 @@ async def test_counters_saturate(dut):
 
     # PARITY AND REPLICA UPSETS
     if not await env.read(BUILD) & BUILD_TMR:
-        env.log.info("build without TMR (BUILD bit 24 clear): CTRL and SCRUB_PERIOD carry no parity bit and no "
-                     "register has replicas, so PARITY_ERRORS and DISAGREE_0 to 2 are not driven here")
+        env.log.info("build without TMR (BUILD bit 24 clear): no register has replicas, so DISAGREE_0 to 2 are "
+                     "not driven, and PARITY_ERRORS is driven by held write data only")
+        await held_data_errors(env, 2)
+        await expect_count(env, PARITY_ERRORS, COUNT_MAX)
     else:
         tmr, parity = await protected_registers(env)
         period = [register for register in parity if register.width == 16 and ".u_regs." in register.path]

@@ -169,8 +169,8 @@ async def test_repeat_meets_cancel(dut):
     """A write-back of a word waits behind reads of its bank, a second read of the word finds the
     same error, and a write of the word is taken right behind that read, so it issues in the
     read's decode cycle. The waiting write-back is cancelled by the write. The second correction
-    is a repeat of the waiting word, dropped without a count, as the Murphi model decided where
-    the specification gives both rules. Exactly one write-back event is counted."""
+    is of the word of the write-back waiting as its decode cycle starts, so it is dropped without
+    a count, the first of the rules judged in that cycle. Exactly one write-back event is counted."""
     env = EdacEnv(dut, seed=1005, watchdog=60_000)
     await env.start()
     await env.write(CTRL, CTRL_WB_EN)
@@ -199,9 +199,9 @@ async def test_repeat_meets_cancel(dut):
 @cocotb.test()
 async def test_correction_when_register_written(dut):
     """Two reads of a word with a single-bit error back to back on an idle bank: the write-back of
-    the first is written in the decode cycle of the second. The register holds the word as that
-    cycle starts, so the second correction is a repeat, dropped without a count, and one
-    write-back is written."""
+    the first is written in the decode cycle of the second. The second read read the word before
+    it was rewritten, so it answers corrected. The register holds the word as that cycle starts,
+    so the second correction is dropped without a count, and one write-back is written."""
     env = EdacEnv(dut, seed=1006, watchdog=60_000)
     await env.start()
     await env.write(CTRL, CTRL_WB_EN)
@@ -211,9 +211,10 @@ async def test_correction_when_register_written(dut):
     written = await env.read(WB_WRITTEN)
     start = env.edge + 3
     env.send(Request(False, addr), at=start)
-    env.send(Request(False, addr))
+    second = env.send(Request(False, addr))
     await env.drain()
     await env.cycles(config.wb_bound + 5)
     env.check_memory([addr])
+    assert second.expect.corrected == 1, f"second read answered {second.expect}"
     count = await env.read(WB_WRITTEN) - written
     assert count == 1, f"{count} write-backs written for one word"
