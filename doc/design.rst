@@ -864,6 +864,37 @@ single-bit errors and with each of its 741 double-bit errors, the two raw words 
 random raw words and 4,042 encodes. ``make secded-coverage`` runs the same tests under
 Verilator.
 
+Shared register pieces
+~~~~~~~~~~~~~~~~~~~~~~
+
+The register files of the dual-network interface and the EDAC controller are built from the
+same three pieces, placed beside the shared APB4 front end. Each register file keeps its own
+map, control registers, event mapping and read multiplexer, and hands the pieces the decoded
+word, the write lanes and its events.
+
+=====================  ====================================================================
+Module                 Job
+=====================  ====================================================================
+wwk_reg_disagree       joins the block's pair signals, registers them and names the odd
+                       replica (the three DISAGREE events)
+wwk_reg_counters       saturating counters, each cleared and read at its own word
+wwk_reg_irq            IRQ_STATUS with write-one-to-clear, IRQ_ENABLE and the registered
+                       interrupt output, all in TMR
+=====================  ====================================================================
+
+The DISAGREE events are one cycle late, because the pairs arrive through an OR tree that
+spans the block and are registered on entry. Every counter forms each sum it can take from its
+own flops, and the cycle's step only selects one, because several events arrive late in the
+cycle. A counter whose step comes from a flop (EXPIRIES of the interface) adds it instead. The
+three DISAGREE counters of each block share one adder, since at most one of them steps in a
+cycle. A clear that meets an event leaves the event's count, so the event is not lost. The
+counters are data and stay in plain flops, while the interrupt status, enable and output are
+voted because they decide whether software is called.
+
+The router's fault manager registers and decodes its pairs in the same way and holds the same
+interrupt state, but its IRQ_ENABLE lives in the configuration register file and its counters
+are cleared by separate strobes. The router does not use these pieces yet.
+
 Protection of the controller
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -921,18 +952,17 @@ Issue stage        99    14      1.40   input register 40 (valid 2, access 19 an
                                         host stage 20, scrub stage 13, reservations 2,
                                         write-back valid and index 12 a bank. Parity: wait
                                         count 7 a bank
-Decode             12    0       1.06   merge write valid 1 and index 11
-Scrubber           15    7       1.30   init state 4, word index 11. Parity: scrub wait
+Decode             12    0       1.07   merge write valid 1 and index 11
+Scrubber           15    7       1.34   init state 4, word index 11. Parity: scrub wait
                                         count
 Response buffer    9     0       1.09   head 2, fill 3, promised 3, free 1
-Registers          13    18      1.26   INJECT_ARM 1, IRQ_ENABLE 5, interrupt state and
+Registers          13    18      1.24   INJECT_ARM 1, IRQ_ENABLE 5, interrupt state and
                                         ``irq_o`` 6, PREADY 1. Parity: CTRL 2, SCRUB_PERIOD
                                         16
 =================  ====  ======  =====  ====================================================
 
 The parity column counts the value bits of ``wwk_parity_reg`` registers. The encoded words (2 x 39
 in the input register, 39 held, 2 x 39 in the write-back registers and 39 in the merge register)
-are in neither column. The whole controller is 1.243 times its plain build (5,689 against 4,575
-cells), above the router's 1.20. The DISAGREE counters, which are constant without TMR and are
-removed there, take 252 of the 1,114 cells that the TMR build adds, and without them the rest
-would stay within 20 % (see the synthesis notes).
+are in neither column. The whole controller is 1.263 times its plain build (5,607 against 4,441
+cells), above the router's 1.20. The three DISAGREE counters, which are constant without TMR and
+are removed there, share one adder, because at most one of them steps in a cycle.
