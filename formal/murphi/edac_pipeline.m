@@ -269,6 +269,8 @@ ruleset request: 0..Requests; ready: boolean; raise: boolean do
       correctData: Value;
       loaded: boolean;
       wbValid: boolean;
+      wbRepeat: boolean;
+      wbFreed: boolean;
       nextMerge: MergeWrite;
       failed: boolean;
       heldData: Value;
@@ -379,7 +381,9 @@ ruleset request: 0..Requests; ready: boolean; raise: boolean do
       wbWritten := true;
     elsif ScrubStarveFirst = 1 & scrub.valid & scrub.wait >= ScrubStarve & !held(position) then
       scrubIssue := true;
-    elsif input[0].valid & slotFree & !held(input[0].word) then
+    elsif input[0].valid & slotFree & !held(input[0].word)
+          & !(ScrubStarveFirst = 1 & scrub.valid & scrub.wait >= ScrubStarve) then
+      -- a starving scrub read held by the hazard still holds the host back
       hostIssue := true;
     elsif writeBack.valid & init = Off then
       wbWritten := true;
@@ -445,20 +449,33 @@ ruleset request: 0..Requests; ready: boolean; raise: boolean do
       clearRequest(1);
     end;
 
-    -- write-back cancelled by a younger host write
+    wbRepeat := false;
+    if correction & writeBack.valid then
+      wbRepeat := writeBack.word = correctWord;
+    end;
+
+    -- write-back cancelled by a younger host write, or written
+    wbFreed := wbWritten;
     if hostWrite & writeBack.valid & writeBack.word = writeWord then
       writeBack.stale := true;
       if Cancel = 1 then
         clearWriteBack();
+        wbFreed := true;
       end;
     end;
+    if wbWritten then
+      clearWriteBack();
+    end;
 
-    -- correction, against the write-back register as the cycle starts
+    -- correction: a repeat of the waiting word is dropped, another word skipped while the
+    -- register stays, a host write issuing now cancels it, and a freed register takes it
     if correction then
-      if hostWrite & writeWord = correctWord & Cancel = 1 then
+      if wbRepeat then
+        -- dropped
+      elsif wbValid & !wbFreed then
+        -- skipped
+      elsif hostWrite & writeWord = correctWord & Cancel = 1 then
         -- cancelled before it is loaded
-      elsif wbValid then
-        -- a repeat of the waiting word is dropped, another word skipped
       else
         writeBack.valid := true;
         writeBack.word := correctWord;
@@ -469,9 +486,7 @@ ruleset request: 0..Requests; ready: boolean; raise: boolean do
         loaded := true;
       end;
     end;
-    if wbWritten then
-      clearWriteBack();
-    elsif writeBack.valid & !loaded & init = Off then
+    if writeBack.valid & !wbWritten & !loaded & init = Off then
       assert writeBack.wait < WriteBackWithin - 1 "write-back written within the bound";
       writeBack.wait := writeBack.wait + 1;
     end;

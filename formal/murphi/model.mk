@@ -25,7 +25,7 @@ MODEL_EDAC_RUNS := \
 	edac_init|edac_pipeline|$(MODEL_EDAC_INIT)| \
 	edac_init_partial|edac_pipeline|$(MODEL_EDAC_INIT_PARTIAL)| \
 	edac_inject|edac_pipeline|$(MODEL_EDAC_INJECT)| \
-	edac_scrub_bound|edac_pipeline|$(MODEL_EDAC_PLAIN),ScrubWithin=5|scrub_read_issued_within_the_bound \
+	edac_scrub_bound|edac_pipeline|$(MODEL_EDAC_PLAIN),ScrubWithin=5| \
 	edac_no_cancel|edac_pipeline|$(MODEL_EDAC_BASE),Cancel=0|write-back_never_follows_a_younger_write \
 	edac_no_hazard|edac_pipeline|$(MODEL_EDAC_PLAIN),Scrubber=0,Hazard=0|read_returns_the_last_write \
 	edac_init_no_clear|edac_pipeline|$(MODEL_EDAC_INIT),InitClear=0|write-back_never_follows_a_younger_write \
