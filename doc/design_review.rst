@@ -12,7 +12,11 @@ severity, the fix and the test or run that covers it. The plan of the dual-netwo
 reviewed the same way before its RTL, which gave DN-1 to DN-5, and its specification again while
 the RTL was written, which gave DN-6 to DN-16. The protocol models found DN-17 to DN-20. DN-21 and DN-22 were found by reasoning about upsets of the
 aging counts, the second while the first was fixed. The fix of DN-21 was read by a reviewer who
-had no part in it. Test
+had no part in it. The plan of the payload EDAC controller was reviewed the same way before its
+RTL, which gave ED-1 to ED-5, and its specification again while the RTL was written, which gave
+ED-6 to ED-16. ED-17 was found by a reviewer who read the RTL against the specification. EDAC
+test names are modules and functions under ``dv/edac/tests``, the proof tasks are described in
+``formal/README.rst`` and the protocol model in ``formal/murphi/README.rst``. Test
 names of the interface are modules and functions under ``dv/dn/tests`` and ``dv/dn/sys``, and
 the protocol models are described in ``formal/murphi/README.rst``. Test names are cocotb test functions under
 ``dv/tests`` unless another bench is named.
@@ -404,3 +408,136 @@ the protocol models are described in ``formal/murphi/README.rst``. Test names ar
      - The aging-tick count is a TMR register, and a tick comes only when the voted count runs
        out.
      - ``test_upset_filter.test_aging_tick_upset``
+   * - ED-1
+     - High
+     - A partial write with strobe 0001 and byte 0x5A is held encoded, and an upset flips a data
+       bit of the held word before the merge. The merge takes the flipped byte unchecked and
+       encodes it again, so a valid codeword of 0x58 is stored, and every later read returns it
+       with no error and no count.
+     - The held word of a partial write is checked and corrected by its own check bits in
+       parallel with the decode of the stored word, before the merge. A double error there fails
+       the write. The optional extra stage may register raw words only.
+     - ``test_held`` (all three tests), protocol model variant ``edac_held_unchecked``
+   * - ED-2
+     - High
+     - With all seven check bits stored inverted, a word of all zeros gives syndrome 1111111,
+       which a plain Hsiao decoder takes as a single error. The read returns zeros marked
+       corrected and the scrubber writes a valid word back, hiding a macro that lost its content.
+     - A syndrome is a single error only when it equals a column. Check bits 0 and 1 are stored
+       inverted, so that the all-zero and the all-ones raw words both decode as uncorrectable.
+     - ``secded-test`` (``test_raw_words``, every single and double error), ``test_errors.test_stuck_words``, the proof task ``code``
+   * - ED-3
+     - High
+     - A host read loads a write-back that waits behind host traffic, and software starts the
+       init sweep, which outranks write-backs. After the sweep the stale write-back writes the
+       word's old data. A scrub read in flight at the start does the same.
+     - An init start stops the request port and the scrubber at once, waits until the taken
+       requests and the scrub reads in flight have finished, then empties every write-back
+       register (counted as cancelled) in the first cycle of the sweep.
+     - ``test_init.test_init_with_write_back_waiting``, ``test_init.test_init_with_scrub_reads``, protocol model variant ``edac_init_no_clear``
+   * - ED-4
+     - High
+     - The priority list had no place for a starving scrubber, so a host at full rate in one bank
+       starved it for ever. With partial writes at full rate, reserved slots push a starving
+       write-back and scrubber past ScrubStarve, and a read behind a partial write to its bank
+       misses the 3-cycle response.
+     - A starving scrub read comes after a starving write-back and before the host. The
+       specification states the bounds with the reserved slots (ScrubStarve + 3 for a write-back,
+       + 4 for a scrub read) and the 3-cycle latency with no partial write in flight to the bank.
+     - ``test_perf.test_starvation``, ``test_perf.test_wait_bounds``, the proof tasks ``wb1`` and ``wb2`` (``writeback_in_time``, ``scrub_in_time``), protocol model variant ``edac_scrub_not_first``
+   * - ED-5
+     - Medium
+     - With injection armed, a partial write to bank 0 taken at cycle 0 is stored at cycle 3 and
+       a full write to bank 1 taken at cycle 1 is stored at cycle 2, so "the next write stored"
+       hits the younger request. With a write-back in the same cycle both are hit.
+     - The first host write taken after arming is marked in the input register (TMR) and the arm
+       clears at that edge. The mark travels with the request, and the masks are applied where
+       its word is stored.
+     - ``test_inject.test_inject_across_banks``, ``test_inject.test_arm_and_write_in_one_cycle``, protocol model variant ``edac_inject_next_stored``
+   * - ED-6
+     - High
+     - Software starts the init sweep while a write-back waits behind a host that holds its
+       responses. The write-back is no longer written, starves, and then holds back a taken read
+       of its bank for ever, while the sweep waits for that read: the drain never ends.
+     - During a started init, write-backs are not written, do not starve and hold no host request
+       back. The init stops only the taking of new requests.
+     - protocol model variant ``edac_init_waits_for_write_back``. In the testbench a write-back
+       waits through the drain in ``test_init.test_init_with_write_back_waiting``, but no test
+       holds the drain longer than ScrubStarve.
+   * - ED-7
+     - Medium
+     - A partial write taken in the setup cycle of an init start issues after it. Its merged write
+       could land after the sweep has written its word, and a read taken then could load a
+       write-back in the cycle the registers are emptied.
+     - The sweep starts at edge d + 1, where d is the first cycle with no request waiting, no
+       access or scrub read in decode and no reserved write pending. Word i is written at edge
+       d + 1 + i.
+     - ``test_reset.test_init_start_mid_traffic``, ``test_init.test_init_with_partial_writes_in_flight``, protocol model variant ``edac_init_no_drain``
+   * - ED-8
+     - Medium
+     - INIT_BUSY during the drain, a second INIT_START during the drain and the scrubber during
+       the drain were not stated.
+     - INIT_BUSY is high from the edge of the setup cycle and covers the drain, a start while it
+       is high does nothing, and the scrubber is stopped throughout.
+     - ``test_perf.test_init_time``, ``test_reset.test_init_start_mid_traffic``
+   * - ED-9
+     - Medium
+     - A starving scrub read held by the hazard of a partial write, then by two reserved cycles and
+       a starving write-back, issued ScrubStarve + 4 cycles after it was raised, against a stated
+       ScrubStarve + 3.
+     - The bounds are stated apart with their edges: ScrubStarve + 3 for a write-back from the edge
+       that loads it, ScrubStarve + 4 for a scrub read from the edge that raises it. A starving
+       scrub read held by the hazard also holds the host back.
+     - ``test_perf.test_starvation``, protocol model, ``test_murphi.test_scrub_held_by_hazard``, the proof tasks ``wb1`` and ``wb2``, protocol model run ``edac_scrub_bound``
+   * - ED-10
+     - Medium
+     - ScrubStarve 0 with one bank and SCRUB_PERIOD 1 makes every scrub read starve at once, and
+       the host never issues. BUILD holds ScrubStarve in 8 bits.
+     - ScrubStarve must lie in 2 to 255, BankWords is a power of two from 2, and Banks x
+       BankWords is at most 65,536. The top refuses other builds at elaboration.
+     - elaboration of a build with ScrubStarve 1 and 256 fails (checked by hand, not in CI)
+   * - ED-11
+     - Medium
+     - A correction arriving in the cycle its bank's write-back register is written or cancelled
+       had two readings (skipped or loaded).
+     - The specification gives the order: the same word is dropped without a count, a register
+       that still holds another word at the end of the cycle skips it, and a host write issuing in
+       that cycle cancels it.
+     - ``test_writeback``, ``test_murphi.test_repeat_meets_cancel``, ``test_murphi.test_correction_when_register_written``, ``test_writeback``
+   * - ED-12
+     - Low
+     - IRQ bit 2 "found by a read" disagreed with the error table for scrub and partial-write
+       single errors, and held-data errors fell under bit 3.
+     - Bit 2 is a host read's single error, bit 3 a double error of a stored word, held-data
+       errors set bit 1 only.
+     - ``test_regs.test_injection_and_partial_errors``, ``test_errors.test_error_table``
+   * - ED-13
+     - Low
+     - The ``corrected`` bit of a partial write whose held data was corrected was not stated.
+     - ``corrected`` reports the stored word only.
+     - ``test_held.test_held_partial_in_decode``
+   * - ED-14
+     - Low
+     - Injection armed, a write to an address past the memory is taken first: marking it would
+       hit no word.
+     - Such a write is never marked and leaves the arm set. Its response edge is stated.
+     - ``test_inject.test_inject_skips_write_past_memory``, ``test_random`` (requests past the memory)
+   * - ED-15
+     - Low
+     - ERROR_LOG was marked "W clears" while its field text said only bit 31 clears.
+     - The log is W1C on bit 31, the other bits are read-only.
+     - ``test_regs.test_read_write_and_lanes``
+   * - ED-16
+     - Low
+     - The full-rate figure left out a write-back that starves behind full-rate reads and takes a
+       cycle.
+     - The figure is stated with no write-back waiting, and the cost of one is given.
+     - ``test_perf.test_starving_costs_one_cycle``
+   * - ED-17
+     - Medium
+     - Found by reading the RTL. A write to CTRL or SCRUB_PERIOD in the cycle of a failed parity
+       check merged its unstrobed bits from the upset value, so the upset stayed for good.
+     - The write merges into the reloaded reset value. An assertion checks the reload rule.
+     - assertions ``ctrl_reload_a`` and ``scrub_period_reload_a`` in every simulation. The case of
+       a write in the cycle of the failed check was run on a directed bench outside the testbench
+       only.

@@ -132,3 +132,30 @@ async def test_inject_failed_partial_and_write_back(dut):
         await env.settle()
         env.check_memory([repaired, written])
     await env.finish()
+
+
+@cocotb.test()
+async def test_inject_skips_write_past_memory(dut):
+    """Armed, a write to an address past the memory is not marked and leaves the arm set, so the
+    next write to the memory takes the masks."""
+    env = EdacEnv(dut, seed=904, watchdog=40_000)
+    await env.start()
+    rng = env.rng
+    config = env.config
+    target = config.address(0, 7)
+    env.send(Request(True, target, rng.getrandbits(32)))
+    await env.drain()
+    await masks(env, 1 << 9, 0)
+    await env.write(INJECT_ARM, 1)
+    past = env.send(Request(True, config.words + 5, rng.getrandbits(32)))
+    await env.drain()
+    assert not marked(env, [past]), "a write past the memory was marked"
+    assert await env.read(INJECT_ARM) == 1, "a write past the memory cleared the arm"
+    hit = env.send(Request(True, target, rng.getrandbits(32)))
+    env.send(Request(False, target))
+    await env.drain()
+    assert marked(env, [hit]) == [hit], "the first write to the memory after the arm was not marked"
+    assert await env.read(INJECT_ARM) == 0, "the arm stayed set after the marked write"
+    await env.settle()
+    env.check_memory([target])
+    await env.finish()
