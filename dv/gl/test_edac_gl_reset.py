@@ -54,7 +54,7 @@ async def test_reset_from_x(dut):
     dut._log.info("before reset, unknown control outputs: %s", before)
     assert before, "every control output is known before reset, so the run did not start from x"
 
-    env = EdacEnv(dut, seed=1801, watchdog=20_000)
+    env = EdacEnv(dut, seed=1801, watchdog=20_000, probes=False)
     memory = use_macros(env)
     assert memory.read(0) is None, "RAM word 0 is known before the init sweep"
     seen = []

@@ -18,7 +18,7 @@ async def test_traffic_and_errors(dut):
     """Random reads, full and partial writes over both banks with the scrubber running, then
     injected errors on writes and single-bit and double-bit errors stored through the macros,
     each response, stored word, counter and the interrupt against the model."""
-    env = EdacEnv(dut, seed=1802, watchdog=60_000)
+    env = EdacEnv(dut, seed=1802, watchdog=60_000, probes=False)
     use_macros(env)
     await env.start()
     rng = env.rng
@@ -26,10 +26,12 @@ async def test_traffic_and_errors(dut):
     await env.write(IRQ_ENABLE, IRQ_MASK)
 
     # RANDOM TRAFFIC, SCRUBBER RUNNING
+    # The netlist has no internal nets for the testbench, so the response port stays ready and
+    # only the request gaps vary. Response backpressure is left to the RTL runs.
     await env.write(SCRUB_PERIOD, 3)
     await env.write(CTRL, CTRL_SCRUB_EN | CTRL_WB_EN)
-    for rsp_ready, req_gap in ((1.0, 0.0), (0.4, 0.3), (0.9, 0.1)):
-        env.backpressure(rsp_ready=rsp_ready, req_gap=req_gap)
+    for req_gap in (0.0, 0.3, 0.1):
+        env.backpressure(req_gap=req_gap)
         for _ in range(800):
             env.send(random_request(rng, config, past=0.02))
         await env.drain()
@@ -38,7 +40,7 @@ async def test_traffic_and_errors(dut):
     # INJECTION ON WRITES
     # The scrubber is stopped from here on, so that the model knows every read of a flipped word.
     await env.write(CTRL, CTRL_WB_EN)
-    env.backpressure(rsp_ready=1.0, req_gap=0.0)
+    env.backpressure(req_gap=0.0)
     injected = [config.address(index % config.banks, 40 + index) for index in range(3)]
     for addr, data_mask, check_mask, strb in ((injected[0], 1 << 17, 0, 0xF), (injected[1], 0, 1 << 5, 0xF),
                                                (injected[2], 1 << 2, 1 << 6, 0x6)):

@@ -88,6 +88,8 @@ class CounterFlops:
 
     def __init__(self, env):
         self.env = env
+        if not env.probes:
+            raise AssertionError("the counter flops are internal probes, and this testbench runs without probes")
         try:
             self.handle = env.dut.u_edac.u_regs.u_counters.count_q
         except AttributeError:

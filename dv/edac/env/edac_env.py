@@ -13,7 +13,7 @@ from edac_backdoor import Memory
 from edac_code import CODE_MASK, DATA_MASK
 from edac_model import (
     COUNTERS, CTRL, CTRL_INIT_START, CTRL_SCRUB_EN, CTRL_WB_EN, ERROR_LOG, IRQ_STATUS, REGISTER_NAMES, STATUS,
-    EdacConfig, EdacModel, Request, Response, strobe_mask,
+    WB_CANCELLED, EdacConfig, EdacModel, Request, Response, strobe_mask,
 )
 
 CLOCK_PERIOD_PS = 2500
@@ -36,7 +36,7 @@ def build_config():
 
 
 class ApbRecord:
-    __slots__ = ("setup", "write", "addr", "data", "strb", "want", "error", "got", "got_error", "done")
+    __slots__ = ("setup", "write", "addr", "data", "strb", "want", "error", "got", "got_error", "done", "late")
 
     def __init__(self, setup, write, addr, data, strb):
         self.setup = setup    # edge that ends the setup cycle, where the transfer is performed
@@ -49,6 +49,7 @@ class ApbRecord:
         self.got = None
         self.got_error = None
         self.done = None      # edge that completes the access phase
+        self.late = False     # want read once the issue of the edge before shows at the port
 
     def __repr__(self):
         kind = f"write {self.data:#010x}/{self.strb:x}" if self.write else "read"
@@ -70,13 +71,19 @@ class EdacEnv:
     scheduled actions and watchers of their falling edge. An APB read samples the register
     before the transfers of its edge, and an APB write acts after them.
 
+    With `probes` False the testbench reads no net inside the controller other than the RAM
+    words, as a netlist needs. The response port is then held ready, so every response shows at
+    the port from its decode edge and is taken at the next edge, which gives the decode edge
+    exactly. An issue shows one cycle later, as the response of that request (see _port_issue).
+
     Attributes the tests use: `model` (EdacModel), `config`, `rng`, `edge`, `memory` (backdoor),
     `host` (RequestDriver, `gap`), `sink` (ResponseSink, `ready_prob`), `expects` (every
     Expect in request order), `takes` (edges of the request transfers), `apb_records`.
     """
 
-    def __init__(self, dut, seed=1, watchdog=50_000):
+    def __init__(self, dut, seed=1, watchdog=50_000, probes=True):
         self.dut = dut
+        self.probes = probes
         self.log = logging.getLogger("cocotb.edac")
         self.log.setLevel(logging.DEBUG if os.environ.get("EDAC_TRACE") else logging.INFO)
         # EDAC_SEED other than 1 moves every test to other seeds, for exploration
@@ -115,6 +122,11 @@ class EdacEnv:
         self.check_writes = True
         self.writes_checked = 0
         self._memory = None
+        self.port_guess = None    # (decode edge, next request, issue taken by the model, a rule rests on it)
+        self.port_guesses = 0     # write-back decisions taken on that guess and confirmed
+        if not probes:
+            self.log.info("no internal probes: decode edges from the response port, which is held ready, "
+                          "and issue edges one cycle later")
 
         logging.getLogger("cocotb.apb_host").setLevel(logging.WARNING)
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "apb"), dut.clk, timeout_max=200)
@@ -155,7 +167,8 @@ class EdacEnv:
         self.reset_left = reset_cycles
         self.reset_done.clear()
         cocotb.start_soon(self.run())
-        cocotb.start_soon(self._sample_pushes())
+        if self.probes:
+            cocotb.start_soon(self._sample_pushes())
         cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start(start_high=False))
         await self.reset_done.wait()
         if wait_init:
@@ -190,6 +203,7 @@ class EdacEnv:
         self.model.reset()
         self.rsp_offered = None
         self.pushes.clear()
+        self.port_guess = None
         self.irq_model = None
         self.wb_clean.clear()
         self.write_checks.clear()
@@ -247,8 +261,13 @@ class EdacEnv:
             if self.edge > self.watchdog:
                 raise AssertionError(f"watchdog: test still running after {self.watchdog} cycles")
             if not self.reset_left and not self.in_reset:
-                self._watch_writebacks(self.edge)
-                self._decodes(self.edge)
+                if self.probes:
+                    self._watch_writebacks(self.edge)
+                    self._decodes(self.edge)
+                else:
+                    response = self._port_issue(self.edge)
+                    self._watch_writebacks(self.edge)
+                    self._port_decode(self.edge, response)
             actions = self.events.pop(self.edge, None)
             if actions:
                 for action in actions:
@@ -293,6 +312,51 @@ class EdacEnv:
             if expect is None:
                 self.fail("a request issued with none outstanding")
             model.issued(expect, edge)
+
+    def _port_issue(self, edge):
+        """Without probes, a response on the port at `edge` was decoded at `edge`, so its request
+        issued at edge - 1. That issue is applied now, one cycle late, and it settles the guess
+        of _port_decode() at the decode before. Returns the response, or None."""
+        response = self._response() if self._read("rsp_valid") else None
+
+        guess, self.port_guess = self.port_guess, None
+        if guess is not None and guess[0] == edge - 1 and guess[3]:
+            _, following, issues, _ = guess
+            if (response is not None) != issues:
+                self.fail(f"the write-back rule of the decode at edge {edge - 1} took {following.request} as "
+                          f"{'' if issues else 'not '}issuing in that cycle, and the port shows otherwise; "
+                          "only the probes give that issue edge in time")
+            self.port_guesses += 1
+
+        if response is not None:
+            expect = self.model.next_unseen()
+            if expect is None:
+                self.fail(f"response {response} decoded with no request outstanding")
+            self.model.issued(expect, edge - 1)
+            record = self.apb_current
+            if record is not None and record.late and record.setup == edge and record.want is None:
+                record.want = self.model.reg_read(record.addr)[0]
+        return response
+
+    def _port_decode(self, edge, response):
+        """The decode at `edge` of a response shown at the port. The model takes the next request
+        as issuing at the first edge its take allows. Where a write-back rule of this decode rests
+        on that, the guess is kept for _port_issue() to confirm."""
+        if response is None:
+            return
+        model = self.model
+        expect = model.next_unseen()
+        following = next((item for item in model.queue if item.seen is None and item is not expect), None)
+        issues = following is not None and following.taken + 1 <= edge
+        register = None
+        if expect.request.addr < self.config.words:
+            register = model.wb[self.config.bank(expect.request.addr)]
+        rests = register is not None and following is not None and register.cancel_by is following \
+            and bool(model.regs[CTRL] & CTRL_WB_EN) and any(event[0] == "corrected" for event in expect.events)
+        problem = model.seen(expect, edge, response)
+        if problem:
+            self.fail(problem)
+        self.port_guess = (edge, following, issues, rests)
 
     def _step(self):
         edge = self.edge
@@ -344,6 +408,8 @@ class EdacEnv:
 
         # RESPONSE TAKEN
         ready = self.sink.ready(edge + 1)
+        if not ready and not self.probes:
+            self.fail("rsp_ready is held high without probes, because the decode edge is read at the port")
         self._write("rsp_ready", int(ready))
         if rsp_valid and ready:
             expect, problem = model.respond(self.rsp_offered[0], edge + 1)
@@ -450,6 +516,8 @@ class EdacEnv:
 
     def _push(self):
         """The response pushed into the buffer at the next edge, or None."""
+        if not self.probes:
+            raise AssertionError("the response push is an internal net, and this testbench runs without probes")
         handle = self.dut.u_edac.rsp_push
         text = str(handle.value)
         try:
@@ -500,7 +568,16 @@ class EdacEnv:
         self._init_was_busy = self.model.init_busy
         if not write:
             record.want, record.error = self.model.reg_read(record.addr)
+            if not self.probes and record.addr & 0xFFC == WB_CANCELLED and self._cancel_open(edge + 1):
+                record.want = None
+                record.late = True
         return record
+
+    def _cancel_open(self, edge):
+        """Without probes, whether a host write that cancels a write-back can issue at edge - 1,
+        which the port shows only at `edge`."""
+        expect = self.model.next_unseen()
+        return expect is not None and bool(expect.cancels) and expect.taken + 1 <= edge - 1
 
     # TRAFFIC
 
@@ -561,6 +638,8 @@ class EdacEnv:
     def backpressure(self, rsp_ready=None, req_gap=None):
         """Chance that rsp_ready is high in a cycle, chance of an idle cycle before a request."""
         if rsp_ready is not None:
+            if rsp_ready < 1.0 and not self.probes:
+                raise ValueError("without probes the response port is held ready")
             self.sink.ready_prob = rsp_ready
         if req_gap is not None:
             self.host.gap = req_gap
@@ -658,6 +737,9 @@ class EdacEnv:
         stats = self.latency_stats()
         self.log.info("finished: %d requests, %d stored words of host writes checked, %s", len(self.expects),
                       self.writes_checked, stats)
+        if not self.probes:
+            self.log.info("%d write-back decisions rested on the issue edge the model took, each confirmed a "
+                          "cycle later at the port", self.port_guesses)
         return stats
 
     def check_memory(self, addresses=None):

@@ -6,6 +6,8 @@ from edac_model import BUILD, BUILD_TMR
 async def protected_registers(env):
     """(TMR registers with replicas, parity registers with a parity flop) of the controller,
     checked against BUILD bit 24. A build without TMR must hold neither."""
+    if not env.probes:
+        raise AssertionError("the register replicas are internal probes, and this testbench runs without probes")
     found = find_protected(env.dut.u_edac)
     built = bool(await env.read(BUILD) & BUILD_TMR)
     if found.hidden:

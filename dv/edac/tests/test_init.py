@@ -1,11 +1,13 @@
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from edac_env import EdacEnv
+from edac_env import EdacEnv, value_steps
 from edac_model import (
-    CTRL, CTRL_INIT_START, CTRL_SCRUB_EN, CTRL_WB_EN, SCRUB_PERIOD, STATUS, STATUS_WB_SHIFT, WB_CANCELLED,
-    WB_WRITTEN, Request,
+    CTRL, CTRL_INIT_START, CTRL_SCRUB_EN, CTRL_WB_EN, IRQ_ENABLE, IRQ_INIT_DONE, IRQ_STATUS, SCRUB_PERIOD, STATUS,
+    STATUS_INIT_BUSY, STATUS_WB_SHIFT, WB_CANCELLED, WB_WRITTEN, Request,
 )
+
+INIT_DONE = 1 << IRQ_INIT_DONE
 
 
 async def wait_write_back(env, bank, limit=40):
@@ -134,3 +136,62 @@ async def test_init_with_scrub_reads(dut):
         await env.cycles(config.wb_bound + 10)
         env.check_memory()
         env.log.info("round %d: 200 words upset, sweep started mid-scrub, every word clean after it", round_index)
+
+
+def init_done_steps(samples, first=0):
+    """Changes of IRQ_STATUS bit 4 in polled samples, as value_steps() gives them."""
+    return value_steps([(edge, value & INIT_DONE) for edge, value in samples], first)
+
+
+@cocotb.test()
+async def test_init_done_interrupt(dut):
+    """IRQ_STATUS bit 4 is clear during the sweep after reset and set at the edge INIT_BUSY falls.
+    A write of 1 clears it, and writes of the other bits leave it. It stays clear until a sweep
+    started by software ends, which sets it again. irq_o is enabled for this bit alone, so the
+    loop checks the pin against the model in every cycle."""
+    env = EdacEnv(dut, seed=804, watchdog=20_000)
+    await env.start(wait_init=False)
+    config = env.config
+    model = env.model
+    await env.write(IRQ_ENABLE, INIT_DONE)
+
+    # SWEEP AFTER RESET
+    end = env.release + config.bank_words - 1
+    assert model.init_end == end, f"the model ends the reset sweep at edge {model.init_end}, not r + BankWords - 1"
+    samples = await env.poll(IRQ_STATUS, 30)
+    assert all(not value & INIT_DONE for _, value in samples), f"bit 4 set during the sweep: {samples[:3]}"
+    await env.until_edge(end - 20)
+    samples = await env.poll(IRQ_STATUS, 40)
+    steps = init_done_steps(samples)
+    assert len(steps) == 1 and steps[0][2] == INIT_DONE, f"bit 4 around the end of the sweep: {steps}"
+    early, late, _ = steps[0]
+    assert early <= end <= late, f"bit 4 set between edges {early} and {late}, INIT_BUSY falls at edge {end}"
+    assert model.irq_status & INIT_DONE, "the model has bit 4 clear after the reset sweep"
+
+    # CLEARED ONLY BY BIT 4
+    await env.write(IRQ_STATUS, ~INIT_DONE & 0xFFFF_FFFF)
+    assert await env.read(IRQ_STATUS) & INIT_DONE, "a write of 0 to bit 4 cleared it"
+    await env.write(IRQ_STATUS, INIT_DONE)
+    assert not model.irq_status & INIT_DONE, "the model keeps bit 4 after a write of 1"
+    samples = await env.poll(IRQ_STATUS, 200)
+    assert all(not value & INIT_DONE for _, value in samples), "bit 4 set again with no sweep running"
+
+    # SWEEP STARTED BY SOFTWARE
+    await env.write(CTRL, CTRL_INIT_START | CTRL_WB_EN)
+    assert model.init_busy, "the model did not start the sweep"
+    start = env.edge
+    samples = await env.poll(IRQ_STATUS, 30)
+    assert await env.read(STATUS) & STATUS_INIT_BUSY, "INIT_BUSY clear after the start"
+    await env.until_edge(start + config.bank_words - 20)
+    await env.poll(IRQ_STATUS, 60, samples)
+    steps = init_done_steps(samples)
+    assert len(steps) == 1 and steps[0][2] == INIT_DONE, f"bit 4 around the end of the started sweep: {steps}"
+    assert not model.init_busy, "the model did not end the started sweep"
+    early, late, _ = steps[0]
+    assert early <= model.init_end <= late, \
+        f"bit 4 set between edges {early} and {late}, the started sweep ended at edge {model.init_end}"
+    assert model.irq_status & INIT_DONE, "the model has bit 4 clear after the started sweep"
+    assert not await env.read(STATUS) & STATUS_INIT_BUSY, "INIT_BUSY still set after the sweep"
+    env.log.info("bit 4 set at edge %d after reset and at edge %d after the start at edge %d", end,
+                 model.init_end, start)
+    await env.finish()
