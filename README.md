@@ -3,8 +3,8 @@
 Wewak-RTR is a 16-port SpaceWire-style wormhole packet router with an internal configuration
 port, written in SystemVerilog for a radiation-tolerant onboard network chip. It targets one
 400 MHz clock in ASAP7. It is our own design in the SpaceWire style and claims no compliance.
-The repository also holds the first companion block, a dual-network interface that connects a
-host to two networks of these routers (see below).
+The repository also holds two companion blocks: a dual-network interface that connects a host to
+two networks of these routers, and an EDAC controller for payload SRAM (see below).
 
 The router is at release 1.0. Every feature of the requirements is in, `make pnr` passes layout
 sign-off, and the known issues below hold no data corruption and no hang. One target is still
@@ -67,16 +67,43 @@ section "Dual-network interface" of `doc/interface.rst`.
 - A twin filter of 32 tags with parity, one check a cycle, ring insertion and aging.
 - The router's TMR and parity protection of control state, and its register rules.
 
+## Payload EDAC controller
+
+`wwk_edac` owns a payload memory of 32-bit words in single-port RAM macros, one per bank, and
+stores every word with seven check bits of a Hsiao SECDED code. It corrects a single-bit error
+on every read, reports a double-bit error, and scrubs the memory in the background. Its
+specification is the section "Payload EDAC controller" of `doc/interface.rst`.
+
+```
+ host req --> input stage (two entries, encode) --> issue (hazards, port schedule) --> banks
+                 scrubber, write-back registers, init sweep ----------------^           |
+ host rsp <-- response buffer <-- decode (syndrome, correction, merge of partial writes) <-'
+ APB4 --> registers, counters, error log, injection, interrupt --> irq_o
+```
+
+- Full-word reads and writes at one a cycle on every bank, responses in request order 3 cycles
+  after the request, backpressure absorbed by response slots reserved at issue.
+- Partial writes as read-modify-write in a port cycle reserved at issue, with the held new
+  bytes checked by their own code before the merge.
+- Correction on every read, write-back of corrected words with cancellation by younger host
+  writes, and a scrubber with its own period and a starvation bound.
+- An init sweep after reset and on request, which drains the accesses in flight and empties the
+  write-back registers first.
+- A first-error log, counters, error injection on the first host write after arming, and an
+  interrupt.
+- The router's TMR and parity protection of control state, held write data kept encoded, and
+  the register rules and APB4 front end of the other blocks.
+
 ## Layout
 
 | Folder | Contents |
 |---|---|
-| rtl/ | RTL, one module per file, file lists `rtl/wwk_router.f` and `rtl/wwk_dual_net.f` and one per reduced build (`rtl/wwk_router_notmr.f` and so on) |
-| dv/ | Python reference model, cocotb testbench, unit benches; `dv/dn` for the dual-network interface and its system test |
-| formal/ | SymbiYosys proofs; Murphi protocol models of the dual-network interface in `formal/murphi` |
+| rtl/ | RTL, one module per file, file lists `rtl/wwk_router.f`, `rtl/wwk_dual_net.f` and `rtl/wwk_edac.f` and one per reduced build (`rtl/wwk_router_notmr.f` and so on); the generator of the SECDED check matrix in `rtl/gen` |
+| dv/ | Python reference model, cocotb testbench, unit benches; `dv/dn` for the dual-network interface and its system test, `dv/edac` for the EDAC controller |
+| formal/ | SymbiYosys proofs; Murphi protocol models of the dual-network interface and the EDAC pipeline in `formal/murphi` |
 | doc/ | interface specification, design notes, design review, verification plan |
 | syn/ | constraints, synthesis report, layout configuration (`syn/pnr`) |
-| sw/ | register header for software |
+| sw/ | register headers for software |
 | tools/ | commands of the team's tools, see `tools/README.rst` |
 
 ## Running
@@ -90,23 +117,26 @@ This is what CI runs (`.ci/run`, which first installs the Python packages of
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the router's four builds (default, no TMR, no time-codes, neither) and the interface's two (default, no TMR), waivers in `rtl/lint.vlt`, and a Verible format check of every file of the `rtl/*.f` lists with the flags of `rtl/.verible-format` |
-| `make elab` | the synthesis tool's elaboration check on the six builds: no latch, loop, undriven or multiply driven net |
-| `make test` | the router's top-level cocotb tests on the default build and on the builds without TMR and without time-codes, the allocator and routing-table benches, the model's own tests; the interface's tests with and without TMR and on a build with a two-entry filter, its model's tests and the system test through two routers; and `make synth` for the cell and timing figures of both blocks |
-| `make coverage` | the top-level tests of both blocks under Verilator, then 90 % of RTL lines and branches of each block, every exclusion with its reason, and every cover point of `dv/tb/wwk_cover.sv` (router) and `dv/dn/tb/wwk_dn_cover.sv` (interface) |
-| `make formal` | SymbiYosys proofs of the allocator at four ports and of the interface's twin filter at 2 to 4 entries |
+| `make lint` | Verilator `-Wall` and slang on the router's four builds (default, no TMR, no time-codes, neither), the interface's two and the EDAC controller's two (default, no TMR), waivers in `rtl/lint.vlt`, and a Verible format check of every file of the `rtl/*.f` lists with the flags of `rtl/.verible-format` |
+| `make elab` | the synthesis tool's elaboration check on the eight builds: no latch, loop, undriven or multiply driven net |
+| `make test` | the router's top-level cocotb tests on the default build and on the builds without TMR and without time-codes, the allocator, routing-table and SECDED code benches, the model's own tests; the interface's tests with and without TMR and on a build with a two-entry filter, its model's tests and the system test through two routers; the EDAC controller's tests with and without TMR and its model's tests; and `make synth` for the cell and timing figures of the three blocks |
+| `make coverage` | the top-level tests of the three blocks under Verilator, then 90 % of RTL lines and branches of each block, every exclusion with its reason, and every cover point of `dv/tb/wwk_cover.sv` (router), `dv/dn/tb/wwk_dn_cover.sv` (interface) and `dv/edac/tb/wwk_edac_cover.sv` (EDAC controller) |
+| `make formal` | SymbiYosys proofs of the allocator at four ports, of the interface's twin filter at 2 to 4 entries, and of the EDAC controller at one and two banks of two words |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, 30 for each block, each applied to a copy of the RTL |
 
 `make synth` synthesizes the default build and the build without TMR of each block against the
-ASAP7 slow corner and writes `build/syn/report.txt` and `build/syn/report_dn.txt`. A missed
-budget fails the report unless it is listed in `syn/known_misses.txt` or
-`syn/known_misses_dn.txt`, and every listed miss stands in the known issues below.
+ASAP7 slow corner and writes `build/syn/report.txt`, `build/syn/report_dn.txt` and
+`build/syn/report_edac.txt`. A missed budget fails the report unless it is listed in
+`syn/known_misses.txt`, `syn/known_misses_dn.txt` or `syn/known_misses_edac.txt`, and every
+listed miss stands in the known issues below.
 
-`make model` runs the Murphi protocol models of the dual-network interface outside CI, in about
-7 minutes (Debian package rumur, see `formal/murphi/README.rst`).
+`make model` runs the Murphi protocol models of the dual-network interface and of the EDAC
+controller's access pipeline outside CI, in about 15 minutes (Debian package rumur, see
+`formal/murphi/README.rst`).
 
-`make pnr` runs outside CI, in about 25 minutes on 4 cores, most of it in the router's
-gate-level runs. For each block, the router and then the interface (`PNR_BLOCKS` picks one), it
+`make pnr` runs outside CI, in about 30 minutes on 4 cores, most of it in the router's
+gate-level runs. For each block, the router, the interface and the EDAC controller
+(`PNR_BLOCKS` picks), it
 synthesizes the default build, lays it out whole with the stock OpenROAD-flow-scripts flow at
 both corners from one configuration, checks the flow's reports (every net routed, no DRC
 violation, no negative setup or hold slack), proves the routed netlist equal to the RTL, and
@@ -130,7 +160,7 @@ runs a top-level test and a reset-from-X test on the synthesized netlist. See
 | Paths from an input pin to an output pin | none | none | `make test` (synthesis) |
 | RTL line and branch coverage | 90 % | 96.2 % lines, 96.4 % branches, 19 of 19 cover points | `make coverage` |
 | Mutants caught | 30, at most 2 waived | 30 of 30, none waived (10 rows whose lines are gone were replaced by later draws) | `make mutants` |
-| Allocator proofs at four ports | no output with two owners, grant within a stated bound | ownership, order, progress and aging proved unbounded; grant within 22 cycles for high-priority and 46 for low-priority requests, plus 2 per link fall, proved unbounded from those properties (owners releasing within 2 cycles, at most 3 link falls, a port of the mask up and enabled throughout), and within 30 and 66 cycles for owners releasing within 4 cycles; the longest tasks (`order` and `progress`) took 54 to 159 s of their 290 s limit in our runs, depending on load, `order` reached the limit once at a load average of 16, and `gap` took 16 to 33 s | `make formal` |
+| Allocator proofs at four ports | no output with two owners, grant within a stated bound | ownership, order, progress and aging proved unbounded, order and progress from wait-list and selection lemmas proved in tasks of their own; grant within 22 cycles for high-priority and 46 for low-priority requests, plus 2 per link fall, proved unbounded from those properties (owners releasing within 2 cycles, at most 3 link falls, a port of the mask up and enabled throughout), and within 30 and 66 cycles for owners releasing within 4 cycles; every task took at most 96 s of its 290 s limit in four runs at load averages from 5.7 to 18.1, `order` and `progress` 1 to 5 s and 4 to 9 s, the longest task `gap4` 34 to 96 s | `make formal` |
 | Worst setup slack after layout, slow (WC) and fast (BC) corner | not negative | +513.5 ps, +1,096.6 ps | `make pnr` |
 | Worst hold slack after layout, WC and BC | not negative | +51.0 ps, +14.2 ps | `make pnr` |
 | Router DRC violations, unrouted nets | 0 | 0, 0 of 28,886 | `make pnr` |
@@ -147,19 +177,45 @@ Dual-network interface:
 | Characters a cycle within a packet: host transmit, both networks, host receive | 1 | 1 on each, no stall inside a copy of 2,053 characters | `make test` (test_tx, test_perf, test_rx) |
 | Per-packet overhead | stated | host transmit +3 cycles, host receive +2 cycles (4 tag bytes and EOP) | `make test` (test_perf) |
 | Every packet exactly once through two routers while links drop | pass | pass, 240 packets and about 16 drops a link | `make test` (test_system) |
-| Standard cells, default build, macros excluded | | 11,506 (2 RAM macros) | `make test` (synthesis) |
-| TMR build over the plain build | the router's 1.20 | 1.347 (plain 8,541), missed | `make test` (synthesis) |
-| Setup slack at 2.5 ns, slow corner, before layout | not negative | +399.4 ps (plain build +485.2 ps) | `make test` (synthesis) |
+| Standard cells, default build, macros excluded | | 11,350 (2 RAM macros) | `make test` (synthesis) |
+| TMR build over the plain build | the router's 1.20 | 1.331 (plain 8,529), missed | `make test` (synthesis) |
+| Setup slack at 2.5 ns, slow corner, before layout | not negative | +403.2 ps (plain build +383.6 ps) | `make test` (synthesis) |
 | RTL line and branch coverage | 90 % | 100 % of 132 lines and 182 branches after 19 excluded points, 57 of 57 cover points | `make coverage` |
 | Twin filter proofs at 2, 3 and 4 entries, with and without TMR | no tag committed twice while its entry lives, a hit frees exactly its entry, one verdict per check, twins meeting get one commit and one drop, insertions and aging steps meeting a check as specified | all proved unbounded, each task 2 to 39 s of its 290 s limit; 13 deliberate bugs all caught | `make formal` |
-| Worst setup slack after layout, WC and BC | not negative | +708.0 ps, +1,181.6 ps | `make pnr` |
-| Worst hold slack after layout, WC and BC | not negative | +67.0 ps, +13.7 ps (into a RAM macro) | `make pnr` |
-| Router DRC violations, unrouted nets | 0 | 0, 0 of 13,020 | `make pnr` |
-| Cells after layout, fill excluded | | 13,889 (1,105 taps), 2,652 um2, core 5,565 um2 at 48 % | `make pnr` |
+| Worst setup slack after layout, WC and BC | not negative | +743.5 ps, +1,191.0 ps | `make pnr` |
+| Worst hold slack after layout, WC and BC | not negative | +66.3 ps, +14.6 ps (into a RAM macro) | `make pnr` |
+| Router DRC violations, unrouted nets | 0 | 0, 0 of 13,008 | `make pnr` |
+| Cells after layout, fill excluded | | 14,213 (1,442 taps), 2,666 um2, core 5,533 um2 at 48 % | `make pnr` |
 | Routed netlist against the RTL | equivalent | equivalent | `make pnr` |
 | Synthesized netlist: a receive-side test against the model, and control outputs known after reset from X | pass | pass | `make pnr` |
 | Mutants caught | 30, at most 2 waived | 30 of 30, none waived (one row that did not build was replaced by a new draw) | `make mutants` |
 | Protocol models | no error, every variant fails as expected | 3 models and 19 variants as expected | `make model` |
+
+Payload EDAC controller (default build: two banks of 2,048 words, ScrubStarve 64):
+
+| Figure | Target | Measured | Target that measures it |
+|---|---|---|---|
+| Full-word reads and writes, response port ready, scrubber off | one a cycle on every bank and across banks | one a cycle, every read answered in 3 cycles | `make test` (test_perf) |
+| Read response, no partial write in flight to its bank | 3 cycles | 3 cycles (taken at edge n+3) | `make test` (test_perf) |
+| Partial writes to different words | at least one every two cycles | one every two cycles in one bank, two every three alternating between banks | `make test` (test_perf) |
+| Wait of the oldest request | at most 4 cycles (specification) | response at n+6 behind starving scrub reads, n+7 behind starving write-backs | `make test` (test_perf) |
+| Write-back and scrub read under full-rate partial writes | ScrubStarve + 3 and + 4 cycles (specification) | 65 cycles, 65 to 67 cycles | `make test` (test_perf) |
+| Init sweep after reset | first request at edge r + BankWords (specification) | r + 2,048 | `make test` (test_perf) |
+| Standard cells, default build, macros excluded | | 5,607 (2 RAM macros) | `make test` (synthesis) |
+| TMR build over the plain build | the router's 1.20 | 1.263 (plain 4,441), missed | `make test` (synthesis) |
+| Setup slack at 2.5 ns, slow corner, before layout | not negative | +195.0 ps (plain build +315.4 ps) | `make test` (synthesis) |
+| Flops per TMR bit | 3 | 3.000 over 148 bits, and 39 parity bits | `make test` (synthesis) |
+| Paths from an input pin to an output pin | none | none | `make test` (synthesis) |
+| RTL line and branch coverage | 90 % | 100 % of 102 lines and 122 branches after 10 excluded points, 39 of 39 cover points | `make coverage` |
+| Proofs at one and two banks of two words | a read returns the last write or an error, no write-back over a younger write, one response per request in order, the starvation bounds | order, write-back freshness and both starvation bounds proved unbounded, the code proved unbounded at full width; the data against a shadow memory to depth 10 (one bank) and 9 (two banks) with 4 data bits; every task at most 19 s of its 290 s limit; 10 deliberate bugs all caught | `make formal` |
+| Worst setup slack after layout, WC and BC | not negative | +917.5 ps, +1,283.2 ps | `make pnr` |
+| Worst hold slack after layout, WC and BC | not negative | +64.9 ps, +24.6 ps | `make pnr` |
+| Router DRC violations, unrouted nets | 0 | 0, 0 of 7,017 | `make pnr` |
+| Cells after layout, fill excluded | | 9,606 (2,791 taps), 7,846 um2 with the macros, core 16,999 um2 at 46 % | `make pnr` |
+| Routed netlist against the RTL | equivalent | equivalent | `make pnr` |
+| Synthesized netlist: random traffic with injected errors against the model, and control outputs known after reset from X | pass | pass, 2 of 2 | `make pnr` |
+| Mutants caught | 30, at most 2 waived | 29 of 30 killed, 1 waived (M94, the response buffer's slot index run backwards, which the ports cannot tell) | `make mutants` |
+| Protocol model of the access pipeline | no error, every variant fails as expected | 7 runs without error and 8 variants that fail as expected, the longest run 134 s | `make model` |
 
 The synthesis slack is the synthesis tool's figure with an ideal clock and estimated wires.
 The layout figures were measured on the present RTL, with the clock uncertainty, input driving
@@ -191,10 +247,10 @@ cells and output loads of the constraints. See `syn/pnr/README.rst`.
   properties proved on the RTL, with owners releasing an output within 2 or 4 cycles. Longer
   holds are not covered by the proof. Simulation checks the bound in `test_low_priority_bound`
   and in the allocator bench's `test_grant_bound_fair`.
-- The formal tasks `order` and `progress` run on the RTL and are the longest. Their times vary
-  most with the machine's load on eight cores, from 65 s and 54 s at a load average of 5 to 8
-  up to 123 s and 120 s at 9 to 14. On the current RTL `order` took 159 s in one run and reached
-  the limit once at a load average of 16 (`make formal`).
+- The formal task `gap4` is now the longest and the one that grows most with load: 34 to 37 s
+  up to a load average of 10.5, and 65 s and 96 s in two runs with eight busy loops added, at
+  load averages of 11.8 to 18.1 and 11.6 to 12.8. `count4` took up to 54 s and `gap` up to 44 s
+  in the same runs. These tasks were not changed (`make formal`).
 - The first mutant draw picked `stuck_at_1` for 18 of its 30 rows, because the operator seed
   started with a prefix shared by every line. Those rows were kept as drawn. Later draws spread
   over the operators (`dv/mutants/README.rst`).
@@ -203,14 +259,14 @@ cells and output loads of the constraints. See `syn/pnr/README.rst`.
 
 Dual-network interface:
 
-- TMR and parity add 35 % to the interface's cell count (`make synth`: 11,506 against 8,541
-  cells, 1.347) against the router's 20 %, which it aims at. No attempt to cut the cost has been
+- TMR and parity add 33 % to the interface's cell count (`make synth`: 11,350 against 8,529
+  cells, 1.331) against the router's 20 %, which it aims at. No attempt to cut the cost has been
   made yet. The receivers (107 TMR bits each) and the disagreement counters of the registers
   carry most of it (`doc/design.rst`, `syn/known_misses_dn.txt`). The twin filter's aging count
   and the registers' aging-tick count are now voted, so that an upset of either can no longer
   free aged entries early (review rows DN-21 and DN-22). Synthesis builds the votes of the
   filter's aging count from gates shared with its flags (five to eight of its eight bits in our
-  runs), and the flag cells exceed their budget by 28.
+  runs), and the flag cells exceed their budget by 44 (910 against 866).
 - The twin filter proofs are at 2 to 4 entries with 4-bit tags and AgeMax 3, and without upsets,
   so no parity-failure path of the filter is proved. The same properties run at full size in
   every simulation of the interface, except after a deliberate flip inside the filter, where the
@@ -230,3 +286,30 @@ Dual-network interface:
 - The interface delivers every packet once only while the networks keep the integrator rules
   of the specification (skew and transit, three aging periods against 65,536 packets, the same
   AgeMax and AgeTickCycles everywhere). The system test keeps them and checks that it did.
+
+Payload EDAC controller:
+
+- TMR and parity add 26 % to the controller's cell count (`make synth`: 5,607 against 4,441
+  cells, 1.263) against the router's 20 %, which it aims at. Two attempts were made. The first
+  holds addresses only as wide as the memory, the merge register's word index only, and CTRL and
+  SCRUB_PERIOD under parity with reload (1.305 to 1.256). The second shares one adder among the
+  DISAGREE counters and selects the write-back word early; the shared register pieces then left
+  1.263. The plain build moves by up to about 130 cells between runs of nearly the same RTL.
+  About 250 more cells would have to go, mostly the DISAGREE counters and the voted input, stage
+  and write-back registers of the issue stage (`syn/known_misses_edac.txt`). Synthesis also
+  builds the pair trees of the block a few cells over the flag budget (380 against 376).
+- The data properties are proved only to depth 10 on one bank and 9 on two banks, with 4 data
+  bits, which covers about five requests after reset and the init sweep. Registers, counters,
+  the log, injection and upsets are not in the proofs (`formal/README.rst`).
+- The all-zero raw word decodes as uncorrectable, but it lies two bits from 14 codewords, the
+  init word among them, so one more flipped bit in it can read as a corrected single error (28
+  of its 39 neighbours). No inverted subset gives both raw words that margin (`doc/design.rst`).
+- An upset of CTRL or SCRUB_PERIOD sets it back to its reset value, so a value that software
+  wrote is lost until it is written again.
+- Mutant M94 is waived without a proof: it runs the response buffer's slot index backwards,
+  which the ports cannot tell with four entries (`dv/mutants/mutants.tsv`).
+- The testbench model does not predict when the scrubber reads, so tests that flip stored bits
+  keep the scrubber off or report the reads they see. The builds with one and four banks run by
+  hand, not in CI, and the gate-level runs never finish a scrub sweep.
+- The protocol model of the access pipeline has one bank of two words with one-bit bytes, and
+  its runs each leave some features out to stay within five minutes (`formal/murphi/README.rst`).
