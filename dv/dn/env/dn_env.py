@@ -18,6 +18,7 @@ from dn_model import (
     format_chars, is_end,
 )
 from dn_network import NetworkModel, RemoteNode
+from pins import PinAccess
 
 CLOCK_PERIOD_PS = 2500
 BULK_DEST = 40  # destination of the harness's bulk packets
@@ -54,7 +55,7 @@ def payload(rng, low, high):
     return [rng.randrange(256) for _ in range(rng.randint(low, high))]
 
 
-class DnEnv:
+class DnEnv(PinAccess):
     """Testbench of the dual-network interface, served by one coroutine at every falling edge.
 
     Outputs are sampled and inputs driven half a cycle before the rising edge that samples
@@ -62,6 +63,8 @@ class DnEnv:
     edges from the start of the test. The release cycle is the cycle in which rst_n is
     driven high.
     """
+
+    outputs_in_reset = OUTPUTS_IN_RESET
 
     def __init__(self, dut, seed=1, watchdog=50_000, latency=(8, 16)):
         self.dut = dut
@@ -199,25 +202,6 @@ class DnEnv:
             for action in actions:
                 action()
 
-    def _check_reset_outputs(self):
-        for name in OUTPUTS_IN_RESET:
-            text = str(getattr(self.dut, name).value)
-            if text.strip("0"):
-                self.fail(f"{name} is {text} while reset is asserted")
-
-    # SIGNAL ACCESS
-
-    def _write(self, name, value):
-        if self.written.get(name) != value:
-            getattr(self.dut, name).value = value
-            self.written[name] = value
-
-    def _read(self, name):
-        text = str(getattr(self.dut, name).value)
-        try:
-            return int(text, 2)
-        except ValueError:
-            self.fail(f"{name} is unknown ({text})")
 
     def _char(self, name, index=0):
         text = str(getattr(self.dut, name).value)

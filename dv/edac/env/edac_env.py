@@ -15,6 +15,7 @@ from edac_model import (
     COUNTERS, CTRL, CTRL_INIT_START, CTRL_SCRUB_EN, CTRL_WB_EN, ERROR_LOG, IRQ_STATUS, REGISTER_NAMES, STATUS,
     WB_CANCELLED, EdacConfig, EdacModel, Request, Response, strobe_mask,
 )
+from pins import PinAccess
 
 CLOCK_PERIOD_PS = 2500
 RESET_CYCLES = 4
@@ -56,7 +57,7 @@ class ApbRecord:
         return f"APB {kind} {self.addr:#05x} performed at edge {self.setup}, done {self.done}"
 
 
-class EdacEnv:
+class EdacEnv(PinAccess):
     """Testbench of the payload EDAC controller, served by one coroutine at every falling edge.
 
     Edges are the rising clock edges counted from the start of the test. At the falling edge
@@ -80,6 +81,8 @@ class EdacEnv:
     `host` (RequestDriver, `gap`), `sink` (ResponseSink, `ready_prob`), `expects` (every
     Expect in request order), `takes` (edges of the request transfers), `apb_records`.
     """
+
+    outputs_in_reset = OUTPUTS_IN_RESET
 
     def __init__(self, dut, seed=1, watchdog=50_000, probes=True):
         self.dut = dut
@@ -231,25 +234,6 @@ class EdacEnv:
             for action in actions:
                 action()
 
-    def _check_reset_outputs(self):
-        for name in OUTPUTS_IN_RESET:
-            text = str(getattr(self.dut, name).value)
-            if text.strip("0"):
-                self.fail(f"{name} is {text} while reset is asserted")
-
-    # SIGNAL ACCESS
-
-    def _write(self, name, value):
-        if self.written.get(name) != value:
-            getattr(self.dut, name).value = value
-            self.written[name] = value
-
-    def _read(self, name):
-        text = str(getattr(self.dut, name).value)
-        try:
-            return int(text, 2)
-        except ValueError:
-            self.fail(f"{name} is unknown ({text})")
 
     # CLOCKED LOOP
 
