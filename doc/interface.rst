@@ -116,8 +116,9 @@ keeps this rule:
 
 To bound the wait of low-priority requests, the router counts grants to high-priority requests
 while a low-priority request waits. After four such grants every low-priority request waiting
-at that moment is promoted to high priority, in its place in arrival order. A request with a
-port in its mask that is enabled and up is therefore always served.
+at that moment is promoted to high priority, in its place in arrival order. The count restarts
+only at a promotion. A request with a port in its mask that is enabled and up is therefore
+always served.
 
 A request whose port is enabled but down waits until the link returns or the timeout fires.
 
@@ -137,7 +138,8 @@ All ports are enabled after reset, and port 0 cannot be disabled.
 
 * A disabled port's input discards every packet whose header arrives while it is disabled,
   without a flag. A packet already past its header completes.
-* A disabled port is left out of every effective mask formed after the disable.
+* A disabled port is left out of every effective mask formed while it is disabled. A disable
+  leaves a port out of a waiting request's choice only while the port is disabled.
 * A disable that empties the mask of a waiting request discards that packet and sets the
   invalid flag of its input. A request granted in the same cycle keeps its grant and is
   forwarded normally.
@@ -153,6 +155,7 @@ delivering, so the next character it offers is a header.
 
 * Input side: if the loss falls inside a received packet (after its header, before its end
   marker), the router ends that packet with EEP. What arrived is forwarded, followed by EEP. A
+  character taken in the cycle of the loss belongs to the packet, and the loss acts after it. A
   packet cut right after a deleted header therefore leaves as a lone EEP.
 * Output side: the output discards what it holds, including the tail of a finished packet.
   ``tx_valid_o`` is low from the cycle after ``link_err_i`` pulses or ``link_up_i`` falls. In
@@ -209,7 +212,7 @@ Registers are 32 bits wide at 12-bit byte addresses (``paddr[1:0]`` is ignored).
 honour PSTRB byte lanes, so a write-one-to-clear bit is cleared only through a strobed lane, a
 counter is cleared by a write with at least one strobe set, and a write with PSTRB 0 changes
 nothing. Writes to read-only registers are ignored without error. An unmapped address reads 0
-and answers with PSLVERR.
+and answers with PSLVERR. PPROT is ignored.
 
 ==========  ==================  ============  ===========  ==========================================
 Offset      Name                Access        Reset        Fields
@@ -372,7 +375,7 @@ A packet with header 0 reaches the configuration port with the header deleted. I
 ===========  =============================================================================
 Byte         Field
 ===========  =============================================================================
-0            reply path length L, 1 to 8 (0 means no reply)
+0            reply path length L, 1 to 8
 1 to L       reply path
 L+1          opcode, 0x01 read, 0x02 write
 L+2, L+3     register byte address, big-endian, bits 15:12 must be 0
@@ -402,13 +405,15 @@ Status   Meaning
 0x05     uncorrectable table error on a read
 =======  ======================================================================
 
-The checks are made in the order of the table, and the first that fails gives the status. A
-failed command changes nothing. No reply is sent, and CMD_DROPPED counts, when the command ends
-with EEP, when L is 0 or above 8, or when the packet ends before its reply path is complete.
+The length (0x02) is checked first, then the other rows in the order of the table, and the first
+check that fails gives the status. A failed command changes nothing. No reply is sent, and
+CMD_DROPPED counts, when the command ends with EEP, when L is 0 or above 8, or when the packet
+ends before its reply path is complete. A dropped command is not performed.
 
 The configuration port serves one command at a time and holds output 0 while a reply is
-pending. A reply can wait only on a port that is enabled but down. It then leaves when the link
-returns, or input 0's timeout discards it.
+pending. A command's register or table access is performed after its EOP has been taken and
+before the first character of its reply enters input 0. A reply can wait only on a port that is
+enabled but down. It then leaves when the link returns, or input 0's timeout discards it.
 
 Time-codes
 ----------
@@ -424,7 +429,8 @@ the lowest-numbered code sets the count. The other codes are dropped. TIMECODE r
 code, flags included, that set the count.
 
 Codes are taken from every link port, whatever its enable and link state. Only the ports a code
-is sent to are filtered by enable and link state, as sampled when the code is compared.
+is sent to are filtered by enable and link state, as sampled when the code is compared. A code is
+compared in the cycle after it arrives, and TIMECODE shows it from the cycle after that.
 
 Dual-network interface
 ----------------------
@@ -632,7 +638,7 @@ Twin filter
 The filter holds the tags of committed copies whose twin has not been seen. It has
 FilterEntries entries of valid, source, sequence number, an age bit and one parity bit, and it
 judges one check a cycle. When both receivers ask in the same cycle, the receiver that was not
-served last goes first.
+served last (network A after reset) goes first.
 
 * Hit: a valid entry holds the tag. The copy is a twin. It is dropped and the entry is freed,
   because no third copy exists.
@@ -674,9 +680,12 @@ Packets from one network reach the host in the order of their EOPs on that netwo
 kept between packets that arrive on different networks, so packets of one source can reach the
 host out of sequence when one network is slower. The host merge sends whole committed packets to
 the host, one at a time: every stored character
-of the packet, then EOP. When both networks have a committed packet waiting as a packet ends,
-the network not served last goes first. DELIVERED counts a packet when its EOP is taken by the
-host. With the host port idle, the first character of a committed packet is on
+of the packet, then EOP. The next packet is chosen in the first cycle, after the previous
+packet's EOP has entered the two-character output buffer, in which that buffer has room, so
+that EOP may still wait for the host. When both networks then have a committed packet waiting,
+the network not served last (network A after reset) goes first. DELIVERED counts a packet when
+its EOP is taken by the host. With the host port idle, the first character of a committed
+packet is on
 ``host_rx_valid_o`` within 4 cycles of the transfer of the copy's EOP on its network. A host that
 stops taking characters holds back only the receive buffers, and the networks see it only when
 a buffer is full.
@@ -866,8 +875,9 @@ written into the response buffer at edge n+2, so ``rsp_valid_o`` is high after e
 response can be taken at edge n+3 at the earliest. A partial write reads its word in the same
 way and writes the merged word in the cycle that ends at edge n+3, a port cycle reserved for it
 when it issued. The response buffer has four entries, and a request issues only when an entry
-is free for its response, so a host that holds ``rsp_ready_i`` low stops the request port after
-four responses and nothing else waits.
+is free for its response. An entry is free from the cycle after the edge at which its response
+is taken. A host that holds ``rsp_ready_i`` low stops the request port after four responses and
+nothing else waits.
 
 A request issues in the first cycle in which it is the oldest request waiting and none of
 these holds:
@@ -987,9 +997,10 @@ Scrubber
 ~~~~~~~~
 
 The scrubber runs while CTRL.SCRUB_EN is set, SCRUB_PERIOD is not 0 and the init sweep does not
-run. It raises one read request every SCRUB_PERIOD cycles, for the word at SCRUB_POSITION, and
-a request that still waits when the next one is due is not doubled. SCRUB_POSITION steps when
-the read issues and walks every word of every bank in address order. SWEEPS counts the
+run. It raises one read request every SCRUB_PERIOD cycles, for the word at SCRUB_POSITION, the
+first after a start at the end of its SCRUB_PERIOD-th cycle of running, and a request that still
+waits when the next one is due is not doubled. SCRUB_POSITION steps when the read issues and
+walks every word of every bank in address order. SWEEPS counts the
 issued reads of the last word. A full sweep takes Banks x BankWords x SCRUB_PERIOD cycles when
 the host leaves room.
 
@@ -1019,7 +1030,8 @@ A start by software in mid-traffic goes as follows:
   skipped or dropped by the usual rules.
 * Requests already taken issue as usual, and scrub reads already issued complete. Call d the
   first cycle after the APB setup cycle in which no request waits to issue, no access or scrub
-  read is in its decode cycle and no reserved write of a partial write is pending. At edge d + 1 every write-back
+  read is in its decode cycle and no reserved write of a partial write is pending (a reserved
+  write is pending up to and including the cycle that writes it). At edge d + 1 every write-back
   register is emptied, each counted in WB_CANCELLED, and word 0 of every bank is written. Word
   i is written at edge d + 1 + i, and INIT_BUSY falls at edge d + BankWords. A host that holds
   ``rsp_ready_i`` low can delay d, because a request issues only with a free response entry.
