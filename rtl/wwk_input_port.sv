@@ -13,8 +13,7 @@ module wwk_input_port #(
     input  wwk_pkg::char_t                              rx_char_i,
     input  logic                                        rx_valid_i,
     output logic                                        rx_ready_o,
-    input  logic                                        link_up_i,
-    input  logic                                        link_err_i,
+    input  logic                                        link_up_i,        // and no error pulse
     // CONTROL
     input  wwk_pkg::port_mask_t                         port_enable_i,
     input  logic                                        tick_i,
@@ -109,7 +108,7 @@ module wwk_input_port #(
   logic                        path_ok;
 
   assign rx_accept = rx_valid_i && rx_ready;
-  assign link_lost = link_err_i || !link_up_i;
+  assign link_lost = !link_up_i;
   assign own_enabled = port_enable_i[PortIndex];
   assign allowed = port_enable_i & ~SelfMask;
 

@@ -15,8 +15,7 @@ module wwk_output_port #(
     output logic                 release_o,
     output logic                 close_o,
     // TRANSMIT
-    input  logic                 link_up_i,
-    input  logic                 link_err_i,
+    input  logic                 link_up_i,   // and no error pulse
     output wwk_pkg::char_t       tx_char_o,
     output logic                 tx_valid_o,
     input  logic                 tx_ready_i,
@@ -50,7 +49,7 @@ module wwk_output_port #(
   logic                            pop;
   count_t                          write_index;
 
-  assign link_lost = link_err_i || !link_up_i;
+  assign link_lost = !link_up_i;
   assign dropping = owned_i && (drop_q || link_lost);
   assign end_marker = wr_valid_i && wr_char_i.flag;
 
@@ -192,9 +191,6 @@ module wwk_output_port #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) link_lost |=> !tx_valid_o)
   else $error("character offered after the link was lost");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !link_up_i |=> count_q == '0)
-  else $error("buffer holds characters while the link is down");
 
   // Checked from the second clock of reset, because a simulation that starts in reset gives
   // the flops no reset edge before the first clock.

@@ -44,6 +44,7 @@ module wwk_router
   logic          [   NumPorts-1:0]            in_ready;
   logic          [   NumPorts-1:0]            in_link_up;
   logic          [   NumPorts-1:0]            in_link_err;
+  logic          [   NumPorts-1:0]            link_usable;
   char_t         [   NumPorts-1:0]            out_char;
   logic          [   NumPorts-1:0]            out_valid;
   logic          [   NumPorts-1:0]            out_ready;
@@ -103,6 +104,11 @@ module wwk_router
   assign tx_valid_o              = out_valid[NumPorts-1:1];
   assign out_ready[NumPorts-1:1] = tx_ready_i;
 
+  // LINK STATE
+  // A link-error pulse counts as link loss in its own cycle, because the codec lowers link_up_i
+  // only from the next one. LINK_STATUS still reads the raw link_up_i.
+  assign link_usable             = in_link_up & ~in_link_err;
+
   // INPUT PORTS
   for (genvar port = 0; port < NumPorts; port++) begin : gen_input
     wwk_input_port #(
@@ -118,8 +124,7 @@ module wwk_router
         .rx_char_i      (in_char[port]),
         .rx_valid_i     (in_valid[port]),
         .rx_ready_o     (in_ready[port]),
-        .link_up_i      (in_link_up[port]),
-        .link_err_i     (in_link_err[port]),
+        .link_up_i      (link_usable[port]),
         .port_enable_i  (ctrl.port_enable),
         .tick_i         (ctrl.tick),
         .timeout_limit_i(ctrl.timeout_limit),
@@ -175,7 +180,7 @@ module wwk_router
       .req_i        (alloc_req),
       .rsp_o        (alloc_rsp),
       .port_enable_i(ctrl.port_enable),
-      .link_up_i    (in_link_up),
+      .link_up_i    (link_usable),
       .out_release_i(out_release),
       .out_close_i  (out_close),
       .out_owned_o  (out_owned),
@@ -217,8 +222,7 @@ module wwk_router
         .closing_i (out_closing[port]),
         .release_o (out_release[port]),
         .close_o   (out_close[port]),
-        .link_up_i (in_link_up[port]),
-        .link_err_i(in_link_err[port]),
+        .link_up_i (link_usable[port]),
         .tx_char_o (out_char[port]),
         .tx_valid_o(out_valid[port]),
         .tx_ready_i(out_ready[port]),
@@ -268,7 +272,7 @@ module wwk_router
         .tc_code_i    (tc_code_i),
         .tc_valid_o   (tc_valid_o),
         .tc_code_o    (tc_code_o),
-        .link_up_i    (link_up_i),
+        .link_up_i    (link_usable[NumPorts-1:1]),
         .port_enable_i(ctrl.port_enable[NumPorts-1:1]),
         .last_code_o  (last_timecode),
         .tmr_err_o    (unit_tmr_err[3])
