@@ -63,6 +63,7 @@ class Env:
         self.rx_log = []
         self.tx_log = {port: [] for port in LINKS}
         self.tc_pending = {port: deque() for port in LINKS}
+        self.tc_arrived = []  # copies of codes that arrived last cycle, not yet filtered
         self.deferred = []
         self.tc_forwarded = 0
 
@@ -110,6 +111,7 @@ class Env:
                 self.tx_packet(codec.port, codec.received, cut=True, first_valid=codec.first_valid)
         for queue in self.tc_pending.values():
             queue.clear()
+        self.tc_arrived = []
 
         waiting, self.deferred = self.deferred, []
         for port, chars, cut, _, cycle in waiting:
@@ -199,8 +201,17 @@ class Env:
     # TIME-CODES
 
     def timecodes_in(self, cycle, codes):
-        for port, code in self.model.timecode_in(codes).items():
-            self.tc_pending[port].append((code, cycle))
+        copies = self.model.timecode_in(codes, filtered=False)
+        if copies:
+            self.tc_arrived.append((cycle, copies))
+
+    def timecodes_compared(self):
+        # A code is compared in the cycle after it arrives, and the link state and enables of
+        # that cycle filter its copies. A link lost then gets none.
+        arrived, self.tc_arrived = self.tc_arrived, []
+        for cycle, copies in arrived:
+            for port, code in self.model.timecode_fanout(copies).items():
+                self.tc_pending[port].append((code, cycle))
 
     def timecodes_out(self, cycle, codes):
         for port, code in codes.items():

@@ -290,6 +290,7 @@ class LinkBank:
                         env.tx_packet(codec.port, received, cut=False, first_valid=first, end=cycle)
 
             # TIME-CODES
+            env.timecodes_compared()
             codes = self.tc_schedule.pop(cycle, None)
             tc_valid = 0
             tc_code = self._written.get("tc_code_in", 0)

@@ -499,6 +499,17 @@ def test_timecode_simultaneous(model):
     assert set(model.timecode_in({16: 31, 3: 31})) == ALL_LINKS - {3}
 
 
+def test_timecode_filtered_later(model):
+    copies = model.timecode_in({2: 0x41}, filtered=False)
+    assert copies == {port: 0x41 for port in ALL_LINKS - {2}}
+    assert model.reg_read(0x018)[0] == 0x41
+
+    # link 5 lost and link 7 disabled before the copies are filtered
+    model.set_link(5, False)
+    model.reg_write(0x004, 0x1FFFF & ~(1 << 7))
+    assert model.timecode_fanout(copies) == {port: 0x41 for port in ALL_LINKS - {2, 5, 7}}
+
+
 def test_timecode_removed():
     model = RouterModel(timecode=False)
     assert model.timecode_in({1: 1}) == {}

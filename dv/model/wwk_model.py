@@ -477,7 +477,12 @@ class RouterModel:
 
     # TIME-CODES
 
-    def timecode_in(self, codes):
+    def timecode_in(self, codes, filtered=True):
+        """Codes presented in one cycle. Returns the copies to send, by port.
+
+        With `filtered` clear every port but the source is returned, and the caller
+        filters them with timecode_fanout as the code is compared.
+        """
         for port, code in codes.items():
             self._check_link(port)
             if not 0 <= code <= 0xFF:
@@ -494,8 +499,12 @@ class RouterModel:
         source = in_sequence[0]
         code = codes[source]
         self._last_code = code
-        return {port: code for port in LINKS
-                if port != source and self.link_up[port] and self.enabled(port)}
+        copies = {port: code for port in LINKS if port != source}
+        return self.timecode_fanout(copies) if filtered else copies
+
+    def timecode_fanout(self, copies):
+        """The copies whose ports are up and enabled now."""
+        return {port: code for port, code in copies.items() if self.link_up[port] and self.enabled(port)}
 
     @property
     def last_timecode(self):
