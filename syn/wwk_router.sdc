@@ -46,5 +46,9 @@ set_output_delay -min $output_min -clock clk_i $data_outputs
 set_load 4 $data_outputs
 
 # EXCEPTIONS
-# The reset net is unbuffered before placement and is released synchronously by the integrator.
-set_false_path -from $reset_input
+# Synthesis does not time rst_ni, because its net is unbuffered before placement and the
+# integrator releases it synchronously. Layout sets WWK_TIME_RESET, so that recovery and removal
+# are timed on the buffered net behind the clock tree, with the port delays above.
+if {![info exists ::env(WWK_TIME_RESET)]} {
+  set_false_path -from $reset_input
+}

@@ -7,6 +7,15 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 
+# Sections of the corner report: the delay and the path group of each check
+CHECKS = {
+    "setup": ("max", "clk_i"),
+    "hold": ("min", "clk_i"),
+    "recovery": ("max", "asynchronous"),
+    "removal": ("min", "asynchronous"),
+}
+ASYNC_NOTES = ("recovery check", "removal check")
+
 # Metrics of the flow's final report that the checks and the figures read
 FINISH_METRICS = (
     "finish__timing__setup__ws",
@@ -31,7 +40,6 @@ ROUTE_METRICS = (
 
 # Lines of a report_checks path
 PATH_LINES = [
-    re.compile(r"(Path Group|Path Type): \S+$"),
     re.compile(r"\s+\(.*\)$"),
     re.compile(r"\s*Delay\s+Time\s+Description$"),
     re.compile(r"-+$"),
@@ -64,46 +72,78 @@ def metrics(path, names):
 
 # WORST PATH PER CORNER
 def corner_paths(path):
-    """{(corner, 'max' or 'min'): (slack, start, end)} from the report of the final hook."""
+    """{(corner, check): (slack, start, end)} from the report of the final hook."""
     sections = {}
     key = None
+    point = None
     for number, line in enumerate(read(path).splitlines(), 1):
-        header = re.match(r"=== corner (\S+) (max|min)$", line)
+        where = f"{path}:{number}"
+        header = re.match(r"=== corner (\S+) (\S+)$", line)
         if header:
             key = (header.group(1), header.group(2))
+            if key[1] not in CHECKS:
+                raise CheckError(f"{where}: unknown check {key[1]}")
             if key in sections:
-                raise CheckError(f"{path}:{number}: second section for {key}")
+                raise CheckError(f"{where}: second section for {key}")
             sections[key] = {}
+            point = None
             continue
         if key is None:
-            raise CheckError(f"{path}:{number}: text before the first section")
+            raise CheckError(f"{where}: text before the first section")
+        if line.strip() == "No paths found.":
+            raise CheckError(f"{where}: no path for corner {key[0]} {key[1]}")
         section = sections[key]
-        point = re.match(r"(Startpoint|Endpoint): (\S+)", line)
+        ends = re.match(r"(Startpoint|Endpoint): (\S+)(?: \((.*)\))?$", line)
+        note = re.match(r"\s+\((.*)\)$", line)
+        group = re.match(r"Path Group: (\S+)$", line)
+        kind = re.match(r"Path Type: (\S+)$", line)
         corner = re.match(r"Corner: (\S+)$", line)
         slack = re.match(r"\s*(-?[\d.]+)\s+slack \((MET|VIOLATED)\)$", line)
-        if point:
-            section[point.group(1)] = point.group(2)
+        if ends:
+            point = ends.group(1)
+            if point in section:
+                raise CheckError(f"{where}: second path in the section of corner {key[0]} {key[1]}")
+            section[point] = ends.group(2)
+            if ends.group(3) is not None:
+                section[f"{point} note"] = ends.group(3)
+            continue
+        if note and point and f"{point} note" not in section:
+            section[f"{point} note"] = note.group(1)
+        elif group:
+            section["group"] = group.group(1)
+        elif kind:
+            section["type"] = kind.group(1)
         elif corner:
             if corner.group(1) != key[0]:
-                raise CheckError(f"{path}:{number}: corner {corner.group(1)} in the section of {key[0]}")
+                raise CheckError(f"{where}: corner {corner.group(1)} in the section of {key[0]}")
             section["corner"] = corner.group(1)
         elif slack:
             value = float(slack.group(1))
             if (value < 0) != (slack.group(2) == "VIOLATED"):
-                raise CheckError(f"{path}:{number}: slack {value} marked {slack.group(2)}")
+                raise CheckError(f"{where}: slack {value} marked {slack.group(2)}")
             section["slack"] = value
         elif not any(pattern.match(line) for pattern in PATH_LINES):
-            raise CheckError(f"{path}:{number}: cannot parse '{line}'")
+            raise CheckError(f"{where}: cannot parse '{line}'")
+        point = None
     result = {}
     for corner in CORNERS:
-        for delay in ("max", "min"):
-            section = sections.get((corner, delay))
+        for check, (delay, group) in CHECKS.items():
+            section = sections.get((corner, check))
             if section is None:
-                raise CheckError(f"{path}: no section for corner {corner} {delay}")
-            fields = [name for name in ("Startpoint", "Endpoint", "corner", "slack") if name not in section]
+                raise CheckError(f"{path}: no section for corner {corner} {check}")
+            fields = [name for name in ("Startpoint", "Endpoint", "Endpoint note", "group", "type",
+                                        "corner", "slack") if name not in section]
             if fields:
-                raise CheckError(f"{path}: corner {corner} {delay} has no {', '.join(fields)}")
-            result[(corner, delay)] = (section["slack"], section["Startpoint"], section["Endpoint"])
+                raise CheckError(f"{path}: corner {corner} {check} has no {', '.join(fields)}")
+            if section["type"] != delay or section["group"] != group:
+                raise CheckError(f"{path}: corner {corner} {check} holds a {section['type']} path of "
+                                 f"group {section['group']}, not {delay} of {group}")
+            asynchronous = section["Endpoint note"].startswith(ASYNC_NOTES)
+            if asynchronous != (group == "asynchronous") or (
+                    asynchronous and not section["Endpoint note"].startswith(f"{check} check")):
+                raise CheckError(f"{path}: corner {corner} {check} ends at a "
+                                 f"{section['Endpoint note']}")
+            result[(corner, check)] = (section["slack"], section["Startpoint"], section["Endpoint"])
     return result
 
 
@@ -165,21 +205,22 @@ def main():
     failed = []
 
     # Timing
-    out.append("Worst path per corner (ps)")
-    out.append(f"  {'corner':<6} {'check':<5} {'slack':>8}  start -> end")
-    for (corner, delay), (slack, start, end) in paths.items():
-        check = "setup" if delay == "max" else "hold"
-        out.append(f"  {corner:<6} {check:<5} {slack:8.2f}  {start} -> {end}")
+    out.append("Worst path per corner and check (ps)")
+    out.append(f"  {'corner':<6} {'check':<8} {'slack':>8}  start -> end")
+    for (corner, check), (slack, start, end) in paths.items():
+        out.append(f"  {corner:<6} {check:<8} {slack:8.2f}  {start} -> {end}")
         if slack < 0:
             failed.append(f"negative {check} slack at {corner}: {slack:.2f} ps, {start} -> {end}")
-    for delay, check in (("max", "setup"), ("min", "hold")):
-        worst = min(paths[(corner, delay)][0] for corner in CORNERS)
-        metric = finish[f"finish__timing__{check}__ws"]
-        if abs(worst - metric) > 0.01:
-            raise CheckError(f"worst {check} slack over the corners is {worst:.2f} ps, "
-                             f"the flow's metric {metric:.2f} ps")
-        if finish[f"finish__timing__{check}__tns"] < 0:
-            failed.append(f"total negative {check} slack {finish[f'finish__timing__{check}__tns']:.2f} ps")
+
+    # The flow's metrics take recovery as setup and removal as hold.
+    for metric, checks in (("setup", ("setup", "recovery")), ("hold", ("hold", "removal"))):
+        worst = min(paths[(corner, check)][0] for corner in CORNERS for check in checks)
+        value = finish[f"finish__timing__{metric}__ws"]
+        if abs(worst - value) > 0.01:
+            raise CheckError(f"worst {' and '.join(checks)} slack over the corners is {worst:.2f} ps, "
+                             f"the flow's {metric} metric {value:.2f} ps")
+        if finish[f"finish__timing__{metric}__tns"] < 0:
+            failed.append(f"total negative {metric} slack {finish[f'finish__timing__{metric}__tns']:.2f} ps")
     out.append("")
 
     # Electrical rules
@@ -220,8 +261,9 @@ def main():
     for reason in failed:
         out.append(f"FAILED: {reason}")
     if not failed:
-        out.append("PASSED: every net routed, no router DRC violation, no negative slack at "
-                   + " or ".join(CORNERS))
+        checks = list(CHECKS)
+        out.append("PASSED: every net routed, no router DRC violation, no negative "
+                   + ", ".join(checks[:-1]) + f" or {checks[-1]} slack at " + " or ".join(CORNERS))
     text = "\n".join(out) + "\n"
     print(text, end="")
     if args.out:

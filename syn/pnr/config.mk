@@ -10,6 +10,10 @@ export PLATFORM = asap7
 
 export SDC_FILE = $(PNR_SDC)
 
+# The constraints lift the reset's false path where this is set, so that layout times recovery
+# and removal.
+export WWK_TIME_RESET = 1
+
 # RAM MACROS
 # Every block reads both sizes, and the flow places those that its netlist instantiates.
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef

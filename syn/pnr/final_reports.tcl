@@ -1,13 +1,21 @@
 # WORST PATH AT EACH CORNER
-# The flow's own report gives the worst slack over all corners only.
+# The flow's own report gives the worst slack over all corners only. Recovery and removal form
+# the path group asynchronous, so each check names its group. An unknown group is only a warning
+# and reports every group, which check.py then refuses.
 set corner_report $::env(REPORTS_DIR)/6_corners.rpt
+set checks {
+  setup max clk_i
+  hold min clk_i
+  recovery max asynchronous
+  removal min asynchronous
+}
 close [open $corner_report w]
 foreach corner $::env(CORNERS) {
-  foreach delay {max min} {
+  foreach {check delay group} $checks {
     set file [open $corner_report a]
-    puts $file "=== corner $corner $delay"
+    puts $file "=== corner $corner $check"
     close $file
-    report_checks -path_delay $delay -corner $corner -digits 2 >> $corner_report
+    report_checks -path_delay $delay -path_group $group -corner $corner -digits 2 >> $corner_report
   }
 }
 
