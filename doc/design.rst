@@ -281,7 +281,7 @@ Fault manager          8     0       1.57   interrupt status and ``irq_o``
 Total                  645   280
 =====================  ====  ======  =====  ==================================================
 
-The whole TMR build is 1.243 times the plain build (24,042 against 19,346 cells) against a
+The whole TMR build is 1.244 times the plain build (24,099 against 19,371 cells) against a
 limit of 1.20, so the budget is still missed (see the known issues in the README). The
 fault manager's ratio is high because its disagreement counters are constant without TMR and
 are removed there.
