@@ -197,6 +197,11 @@ While ``rst_ni`` is low every ``rx_ready_o``, ``tx_valid_o``, ``tc_valid_o``, ``
 ``irq_o`` is low, so no port accepts a transfer while the logic behind it is in reset. There is
 one clock domain and one reset.
 
+``rst_ni`` may fall at any time. Its rise must reach the pin between 25 ps and 875 ps after a
+rising edge of ``clk_i``, from a driver as strong as a BUFx2 cell. This is the window in which
+layout times the recovery and removal of every flop at both corners, and the interface and the
+EDAC controller take the same window.
+
 A reset in mid-traffic drops every packet inside the router. An output in the middle of a
 packet stops without an end marker, because the codecs are reset with the router and the link
 restart tells the far end.
