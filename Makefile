@@ -30,6 +30,9 @@ EDAC_FILES := $(shell cat $(EDAC_F))
 
 RTL_FILES := $(shell cat $(RTL_F))
 
+# Only the layout configuration times the reset, so synthesis never sees this from the shell.
+unexport WWK_TIME_RESET
+
 # Prerequisites that depend on the build name are expanded a second time.
 .SECONDEXPANSION:
 

@@ -47,8 +47,8 @@ set_load 4 $data_outputs
 
 # EXCEPTIONS
 # Synthesis does not time rst_ni, because its net is unbuffered before placement and the
-# integrator releases it synchronously. Layout sets WWK_TIME_RESET, so that recovery and removal
-# are timed on the buffered net behind the clock tree, with the port delays above.
-if {![info exists ::env(WWK_TIME_RESET)]} {
+# integrator releases it synchronously. Layout sets WWK_TIME_RESET to 1, so that recovery and
+# removal are timed on the buffered net behind the clock tree, with the port delays above.
+if {![info exists ::env(WWK_TIME_RESET)] || $::env(WWK_TIME_RESET) ne "1"} {
   set_false_path -from $reset_input
 }
