@@ -292,9 +292,10 @@ Link state in the allocator
 The top forms one usable link state per port, link up with no error pulse, and every unit
 that decides whether a port is up reads it, so a pulse is a loss in its own cycle. The codec
 pins reach the allocator late in the cycle, so the select stage and the grant stage's port
-choice read that state sampled one cycle earlier. The live state only qualifies the grant. A port whose link has just gone down is therefore never granted. If the chosen port
-went down in the grant cycle, nothing is granted and nothing is selected in that cycle, so that
-a younger request cannot take a port that the stopped older request lists.
+choice read that state sampled one cycle earlier. The live state only qualifies the grant. A
+port whose link has just gone down is therefore never granted. If the chosen port went down in
+the grant cycle, nothing is granted and nothing is selected in that cycle, so that a younger
+request cannot take a port that the stopped older request lists.
 
 Dual-network interface
 ----------------------

@@ -127,9 +127,11 @@ Latency and throughput
 
 Cycle 0 is the cycle in which a header transfers on rx. With the output idle and no other
 request or lookup contending, the first character of the packet is valid on tx in cycle 5 for a
-path address and in cycle 8 for a logical address. Each output moves one character per cycle
-while its codec takes one per cycle, and each input accepts one per cycle while its packet
-flows. Between two packets of one input, its output is idle for about four cycles.
+path address and in cycle 8 for a logical address. A packet whose next character already waits
+in its input when its output is granted has that character valid on tx two cycles after the
+grant. Each output moves one character per cycle while its codec takes one per cycle, and each
+input accepts one per cycle while its packet flows. Between two packets of one input, its
+output is idle for about four cycles.
 
 Disabled ports
 --------------

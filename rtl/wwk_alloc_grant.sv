@@ -57,7 +57,7 @@ module wwk_alloc_grant #(
   // ownership registers off the grant path.
   //
   // The port is chosen by the sampled link state, and the live link only qualifies the grant,
-  // so the codec pins reach the ownership registers through one gate and never the select
+  // so the codec pins reach the ownership registers through two gates and never the select
   // stage. A choice whose link has just gone down grants nothing, and the request is selected
   // again in the next cycle.
   assign available = select_candidates_i & link_sampled_i;
