@@ -28,8 +28,9 @@ test_groups                use case 2: overlapping groups, links dropping and re
 test_corners               header then EOP, invalid and empty packets, disabled ports, link
                            loss mid-packet on either side, disable of a waiting request
 test_link_pulse            a link fall or error pulse in each cycle around a waiting
-                           request's grant, and a link lost in the cycle a time-code is
-                           compared
+                           request's grant, checked against the grant cycle, and a fall,
+                           error pulse or return from the cycle before a time-code arrives
+                           to the cycle after it is compared
 test_timeout               timeout with tx ready held low, timeout before the grant
 test_review                design-review cases DR-1, DR-2, DR-3, DR-5, DR-6, DR-9
 test_reset                 reset in mid-traffic, a transfer in the first cycle after reset,
