@@ -139,7 +139,8 @@ gate-level runs. For each block, the router, the interface and the EDAC controll
 (`PNR_BLOCKS` picks), it
 synthesizes the default build, lays it out whole with the stock OpenROAD-flow-scripts flow at
 both corners from one configuration, checks the flow's reports (every net routed, no DRC
-violation, no negative setup or hold slack), proves the routed netlist equal to the RTL, and
+violation, no negative setup, hold, recovery or removal slack), proves the routed netlist equal
+to the RTL, and
 runs a top-level test and a reset-from-X test on the synthesized netlist. See
 `syn/pnr/README.rst`. The commands of the team's tools are kept in `tools/`, and
 `tools/README.rst` says which tool runs each step.
@@ -153,18 +154,20 @@ runs a top-level test and a reset-from-X test on the synthesized netlist. See
 | Permutation of 16 long packets | 1 character per port per cycle | 1.0000 on every port | `make test` (test_perf) |
 | Four inputs on a four-port group | every port busy at least 95 % | 97.4 % to 97.8 % | `make test` (test_perf) |
 | Time-code fan-out | within 4 cycles | 2 cycles | `make test` (test_timecode_latency) |
-| Standard cells, default build, macro excluded | under 35,000 | 24,042 | `make test` (synthesis) |
-| TMR build over the plain build | at most 1.20 | 1.243 (plain 19,346), missed | `make test` (synthesis) |
-| Setup slack at 2.5 ns, slow corner, before layout | not negative | +95.1 ps (plain build +87.8 ps) | `make test` (synthesis) |
+| Standard cells, default build, macro excluded | under 35,000 | 24,099 | `make test` (synthesis) |
+| TMR build over the plain build | at most 1.20 | 1.244 (plain 19,371), missed | `make test` (synthesis) |
+| Setup slack at 2.5 ns, slow corner, before layout | not negative | +32.4 ps (plain build +169.2 ps) | `make test` (synthesis) |
 | Flops per TMR bit | 3 | 3.000 over 645 bits, and 280 parity bits | `make test` (synthesis) |
 | Paths from an input pin to an output pin | none | none | `make test` (synthesis) |
 | RTL line and branch coverage | 90 % | 96.2 % lines, 96.4 % branches, 19 of 19 cover points | `make coverage` |
 | Mutants caught | 30, at most 2 waived | 30 of 30, none waived (10 rows whose lines are gone were replaced by later draws) | `make mutants` |
 | Allocator proofs at four ports | no output with two owners, grant within a stated bound | ownership, order, progress and aging proved unbounded, order and progress from wait-list and selection lemmas proved in tasks of their own; grant within 22 cycles for high-priority and 46 for low-priority requests, plus 2 per link fall, proved unbounded from those properties (owners releasing within 2 cycles, at most 3 link falls, a port of the mask up and enabled throughout), and within 30 and 66 cycles for owners releasing within 4 cycles; every task took at most 96 s of its 290 s limit in four runs at load averages from 5.7 to 18.1, `order` and `progress` 1 to 5 s and 4 to 9 s, the longest task `gap4` 34 to 96 s | `make formal` |
-| Worst setup slack after layout, slow (WC) and fast (BC) corner | not negative | +513.5 ps, +1,096.6 ps | `make pnr` |
-| Worst hold slack after layout, WC and BC | not negative | +51.0 ps, +14.2 ps | `make pnr` |
-| Router DRC violations, unrouted nets | 0 | 0, 0 of 28,886 | `make pnr` |
-| Cells after layout, fill excluded | | 29,644 (1,204 taps), 4,288 um2, core 8,592 um2 at 50 % | `make pnr` |
+| Worst setup slack after layout, slow (WC) and fast (BC) corner | not negative | +489.5 ps, +1,083.4 ps | `make pnr` |
+| Worst hold slack after layout, WC and BC | not negative | +57.7 ps, +14.5 ps | `make pnr` |
+| Worst recovery and removal slack of `rst_ni` after layout, WC | not negative | +936.7 ps, +102.1 ps | `make pnr` |
+| Worst recovery and removal slack of `rst_ni` after layout, BC | not negative | +1,278.1 ps, +49.4 ps | `make pnr` |
+| Router DRC violations, unrouted nets | 0 | 0, 0 of 28,998 | `make pnr` |
+| Cells after layout, fill excluded | | 29,760 (1,207 taps), 4,293 um2, core 8,597 um2 at 50 % | `make pnr` |
 | Routed netlist against the RTL | equivalent | equivalent | `make pnr` |
 | Synthesized netlist: `test_path`, and control outputs known after reset from X | pass | pass | `make pnr` |
 
@@ -182,10 +185,12 @@ Dual-network interface:
 | Setup slack at 2.5 ns, slow corner, before layout | not negative | +403.2 ps (plain build +383.6 ps) | `make test` (synthesis) |
 | RTL line and branch coverage | 90 % | 100 % of 132 lines and 182 branches after 19 excluded points, 57 of 57 cover points | `make coverage` |
 | Twin filter proofs at 2, 3 and 4 entries, with and without TMR | no tag committed twice while its entry lives, a hit frees exactly its entry, one verdict per check, twins meeting get one commit and one drop, insertions and aging steps meeting a check as specified | all proved unbounded, each task 2 to 39 s of its 290 s limit; 13 deliberate bugs all caught | `make formal` |
-| Worst setup slack after layout, WC and BC | not negative | +743.5 ps, +1,191.0 ps | `make pnr` |
-| Worst hold slack after layout, WC and BC | not negative | +66.3 ps, +14.6 ps (into a RAM macro) | `make pnr` |
-| Router DRC violations, unrouted nets | 0 | 0, 0 of 13,008 | `make pnr` |
-| Cells after layout, fill excluded | | 14,213 (1,442 taps), 2,666 um2, core 5,533 um2 at 48 % | `make pnr` |
+| Worst setup slack after layout, WC and BC | not negative | +735.9 ps, +1,194.1 ps | `make pnr` |
+| Worst hold slack after layout, WC and BC | not negative | +63.2 ps, +15.5 ps (into a RAM macro) | `make pnr` |
+| Worst recovery and removal slack of `rst_ni` after layout, WC | not negative | +1,041.5 ps, +108.7 ps | `make pnr` |
+| Worst recovery and removal slack of `rst_ni` after layout, BC | not negative | +1,342.9 ps, +53.8 ps | `make pnr` |
+| Router DRC violations, unrouted nets | 0 | 0, 0 of 12,943 | `make pnr` |
+| Cells after layout, fill excluded | | 14,147 (1,441 taps), 2,668 um2, core 5,533 um2 at 48 % | `make pnr` |
 | Routed netlist against the RTL | equivalent | equivalent | `make pnr` |
 | Synthesized netlist: a receive-side test against the model, and control outputs known after reset from X | pass | pass | `make pnr` |
 | Mutants caught | 30, at most 2 waived | 30 of 30, none waived (one row that did not build was replaced by a new draw) | `make mutants` |
@@ -208,10 +213,12 @@ Payload EDAC controller (default build: two banks of 2,048 words, ScrubStarve 64
 | Paths from an input pin to an output pin | none | none | `make test` (synthesis) |
 | RTL line and branch coverage | 90 % | 100 % of 102 lines and 122 branches after 10 excluded points, 39 of 39 cover points | `make coverage` |
 | Proofs at one and two banks of two words | a read returns the last write or an error, no write-back over a younger write, one response per request in order, the starvation bounds | order, write-back freshness and both starvation bounds proved unbounded, the code proved unbounded at full width; the data against a shadow memory to depth 10 (one bank) and 9 (two banks) with 4 data bits; every task at most 19 s of its 290 s limit; 10 deliberate bugs all caught | `make formal` |
-| Worst setup slack after layout, WC and BC | not negative | +917.5 ps, +1,283.2 ps | `make pnr` |
-| Worst hold slack after layout, WC and BC | not negative | +64.9 ps, +24.6 ps | `make pnr` |
-| Router DRC violations, unrouted nets | 0 | 0, 0 of 7,017 | `make pnr` |
-| Cells after layout, fill excluded | | 9,606 (2,791 taps), 7,846 um2 with the macros, core 16,999 um2 at 46 % | `make pnr` |
+| Worst setup slack after layout, WC and BC | not negative | +925.6 ps, +1,291.6 ps | `make pnr` |
+| Worst hold slack after layout, WC and BC | not negative | +58.5 ps, +20.3 ps | `make pnr` |
+| Worst recovery and removal slack of `rst_ni` after layout, WC | not negative | +1,331.6 ps, +118.8 ps | `make pnr` |
+| Worst recovery and removal slack of `rst_ni` after layout, BC | not negative | +1,475.1 ps, +55.3 ps | `make pnr` |
+| Router DRC violations, unrouted nets | 0 | 0, 0 of 7,154 | `make pnr` |
+| Cells after layout, fill excluded | | 9,743 (2,791 taps), 7,857 um2 with the macros, core 16,999 um2 at 46 % | `make pnr` |
 | Routed netlist against the RTL | equivalent | equivalent | `make pnr` |
 | Synthesized netlist: random traffic with injected errors against the model, and control outputs known after reset from X | pass | pass, 2 of 2 | `make pnr` |
 | Mutants caught | 30, at most 2 waived | 29 of 30 killed, 1 waived (M94, the response buffer's slot index run backwards, which the ports cannot tell) | `make mutants` |
@@ -224,16 +231,16 @@ cells and output loads of the constraints. See `syn/pnr/README.rst`.
 ## Known issues
 
 - TMR and parity add 24 % to the router's cell count against the 20 % limit (`make synth`:
-  24,042 against 19,346 cells, 1.243). Two attempts were made after release 1.0. The first
+  24,099 against 19,371 cells, 1.244). Two attempts were made after release 1.0. The first
   protects each register by what an upset of it must never cause: the replica pairs are joined
   over the block and the odd replica is named once, and the held header and the scrub period
   carry parity instead of replicas (1.27 to 1.24). The second, measured but not merged,
-  reached 1.226 and then left the build without TMR with negative setup slack. About 830 more
+  reached 1.226 and then left the build without TMR with negative setup slack. About 850 more
   cells would have to go. See the TMR cost section of `syn/README.rst`.
-- The synthesis report's cost checks of the TMR wrapper are missed: 9 of the 645 votes are
+- The synthesis report's cost checks of the TMR wrapper are missed: 7 of the 645 votes are
   built from gates shared with the flags instead of one majority cell, and the flag cells of
-  the block (1,689) exceed two XOR a bit and two OR trees (1,678), the candidate register of
-  the allocator's select stage alone taking 60 cells for 17 bits (`syn/known_misses.txt`).
+  the block (1,688) exceed two XOR a bit and two OR trees (1,678), the candidate register of
+  the allocator's select stage alone taking 55 cells for 17 bits (`syn/known_misses.txt`).
 - Two upsets can lose a packet: a slot-mask upset that makes an input issue its request again,
   after an upset of the same input's held header. The packet is then discarded through its end
   marker and both upsets are counted in PARITY_ERRORS (`test_upset`, `test_retry_failed_header`).
@@ -254,8 +261,6 @@ cells and output loads of the constraints. See `syn/pnr/README.rst`.
 - The first mutant draw picked `stuck_at_1` for 18 of its 30 rows, because the operator seed
   started with a prefix shared by every line. Those rows were kept as drawn. Later draws spread
   over the operators (`dv/mutants/README.rst`).
-- `rst_ni` is a false path, so reset recovery and removal are not checked in the block
-  (`syn/pnr/README.rst`).
 
 Dual-network interface:
 
