@@ -183,7 +183,7 @@ Dual-network interface:
 | Standard cells, default build, macros excluded | | 11,350 (2 RAM macros) | `make test` (synthesis) |
 | TMR build over the plain build | the router's 1.20 | 1.331 (plain 8,529), missed | `make test` (synthesis) |
 | Setup slack at 2.5 ns, slow corner, before layout | not negative | +403.2 ps (plain build +383.6 ps) | `make test` (synthesis) |
-| RTL line and branch coverage | 90 % | 100 % of 132 lines and 182 branches after 19 excluded points, 57 of 57 cover points | `make coverage` |
+| RTL line and branch coverage | 90 % | 100 % of 140 lines and 188 branches after 19 excluded points, 57 of 57 cover points | `make coverage` |
 | Twin filter proofs at 2, 3 and 4 entries, with and without TMR | no tag committed twice while its entry lives, a hit frees exactly its entry, one verdict per check, twins meeting get one commit and one drop, insertions and aging steps meeting a check as specified | all proved unbounded, each task 2 to 39 s of its 290 s limit; 13 deliberate bugs all caught | `make formal` |
 | Worst setup slack after layout, WC and BC | not negative | +735.9 ps, +1,194.1 ps | `make pnr` |
 | Worst hold slack after layout, WC and BC | not negative | +63.2 ps, +15.5 ps (into a RAM macro) | `make pnr` |
